@@ -1,0 +1,28 @@
+lntl_tab_pkg.sv
+lntl_pkg.sv
+lntl_slice_if.sv
+lntl_kv_if.sv
+lntl_sum_if.sv
+lntl_ovec_if.sv
+lntl_kvwr_if.sv
+lntl_frame_if.sv
+lntl_maccmd_if.sv
+lntl_wcmd_if.sv
+lntl_kvcmd_if.sv
+lntl_abort_if.sv
+lntl_event_if.sv
+lntl_reg_if.sv
+lntl_wctl_if.sv
+lntl_post_if.sv
+lntl_secded_enc.sv
+lntl_secded_dec.sv
+lntl_ram_line.sv
+lntl_ingress.sv
+lntl_seq.sv
+lntl_mac.sv
+lntl_smax.sv
+lntl_post.sv
+lntl_kvpage.sv
+lntl_wmem.sv
+lntl_csr.sv
+lntl_attn.sv
