@@ -26,6 +26,7 @@ interface lntl_reg_if;
   logic [31:0] mac_busy_cycles;
   logic [31:0] phase_cycles;
   logic [31:0] frames;
+  seq_t frame_seq;  // sequence number of the frame in flight or the last one
 
   modport csr(
       output flush_req,
@@ -48,7 +49,8 @@ interface lntl_reg_if;
       input lat_worst,
       input mac_busy_cycles,
       input phase_cycles,
-      input frames
+      input frames,
+      input frame_seq
   );
 
   modport ingress(input flush_req);
@@ -64,7 +66,8 @@ interface lntl_reg_if;
       output lat_worst,
       output mac_busy_cycles,
       output phase_cycles,
-      output frames
+      output frames,
+      output frame_seq
   );
 
   modport wmem(
@@ -76,6 +79,7 @@ interface lntl_reg_if;
       output load_busy,
       output load_done,
       output load_ok,
-      output crc_value
+      output crc_value,
+      input frame_seq
   );
 endinterface
