@@ -1,0 +1,54 @@
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD ?= $(ROOT)/build
+FLOW_HOME ?= /opt/orfs/flow
+
+include $(ROOT)/tools/tools.mk
+
+RTL_LIST := rtl/lntl_attn.f
+MACRO_LIST := dv/sim/macros.f
+PYTEST := python3 -m pytest -q -p no:cacheprovider
+
+UNIT_BENCHES := mac smax kvpage
+TOP_MODULES := test_top
+
+.PHONY: ci lint lint-verilator lint-slang elab test test-model test-units test-top \
+        $(addprefix test-unit-,$(UNIT_BENCHES)) $(addprefix test-top-,$(TOP_MODULES)) clean
+
+ci: lint test elab
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module lntl_attn dv/lint/waivers.vlt \
+	  -F $(RTL_LIST) -F $(MACRO_LIST)
+
+lint-slang:
+	slang --quiet --top lntl_attn -F $(RTL_LIST) -F $(MACRO_LIST)
+
+# ELABORATION
+$(BUILD)/elab.f: $(RTL_LIST)
+	mkdir -p $(BUILD)
+	sed 's|^|$(ROOT)/rtl/|' $(RTL_LIST) > $@
+
+elab: $(BUILD)/elab.f
+	$(ELAB_CMD)
+
+# TESTS
+test: test-model test-units test-top
+
+test-model:
+	$(PYTEST) dv/model/tests
+
+test-units: $(addprefix test-unit-,$(UNIT_BENCHES))
+
+test-unit-%:
+	$(SIM_COCOTB) $(BUILD)/unit-$* tb_$* test_$* $(ROOT)/dv/units/$* dv/units/$*/tb_$*.f
+
+test-top: $(addprefix test-top-,$(TOP_MODULES))
+
+test-top-%:
+	$(SIM_COCOTB) $(BUILD)/top-$* lntl_attn $* $(ROOT)/dv/top dv/top/top.f
+
+clean:
+	rm -rf $(BUILD)
