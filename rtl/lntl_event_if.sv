@@ -6,8 +6,9 @@ interface lntl_event_if;
   logic log_valid;
   logic log_ready;
   err_rec_t log_rec;
+  logic log_drop;  // pulse, a record was lost while one was pending
 
-  modport source(output inc, output log_valid, output log_rec, input log_ready);
-  modport sink(input inc, input log_valid, input log_rec, output log_ready);
-  modport monitor(input inc, input log_valid, input log_ready, input log_rec);
+  modport source(output inc, output log_valid, output log_rec, output log_drop, input log_ready);
+  modport sink(input inc, input log_valid, input log_rec, input log_drop, output log_ready);
+  modport monitor(input inc, input log_valid, input log_ready, input log_rec, input log_drop);
 endinterface
