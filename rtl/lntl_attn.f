@@ -19,6 +19,10 @@ lntl_secded_dec.sv
 lntl_ram_line.sv
 lntl_ingress.sv
 lntl_seq.sv
+lntl_res_fifo.sv
+lntl_csa_tree.sv
+lntl_lns8_lin.sv
+lntl_lns8_log.sv
 lntl_mac.sv
 lntl_smax.sv
 lntl_post.sv
