@@ -28,5 +28,6 @@ lntl_smax.sv
 lntl_post.sv
 lntl_kvpage.sv
 lntl_wmem.sv
+lntl_csr_log.sv
 lntl_csr.sv
 lntl_attn.sv
