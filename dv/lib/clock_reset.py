@@ -1,0 +1,44 @@
+"""Clock, reset and cycle bookkeeping for the top-level testbench."""
+
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.utils import get_sim_time
+
+PERIOD_PS = 1876  # 533 MHz
+
+
+class ClockReset:
+    def __init__(self, dut, clock="clk_i", reset="rst_ni"):
+        self.dut = dut
+        self.clk = getattr(dut, clock)
+        self.rst_n = getattr(dut, reset)
+        self.clock = Clock(self.clk, PERIOD_PS, unit="ps")
+        self.started = False
+        self.reset_listeners = []
+
+    def start(self):
+        if not self.started:
+            self.clock.start(start_high=False)
+            self.started = True
+
+    def cycle(self):
+        """Rising edges since time zero, rounded down."""
+        return int(get_sim_time("ps")) // PERIOD_PS
+
+    async def cycles(self, count):
+        if count > 0:
+            await ClockCycles(self.clk, count)
+
+    async def reset(self, cycles=8):
+        """Drive rst_ni low for the given number of rising edges, then release it after an edge."""
+        self.start()
+        await RisingEdge(self.clk)
+        self.rst_n.value = 0
+        for listener in self.reset_listeners:
+            listener()
+        await ClockCycles(self.clk, cycles)
+        self.rst_n.value = 1
+
+    def in_reset(self):
+        value = self.rst_n.value
+        return not value.is_resolvable or int(value) == 0
