@@ -1,0 +1,2 @@
+-F ../../../rtl/lntl_mac.f
+tb_mac.sv
