@@ -33,6 +33,7 @@ module lntl_ingress
   slice_t stage_data_q;
   seq_t stage_user_q;
   logic stage_last_q;
+  logic stage_flush_q;  // beat arrived after a host flush request
   logic stage_take;
   logic in_take;
 
@@ -63,6 +64,7 @@ module lntl_ingress
   seq_t expect_q;
   logic expect_valid_q;
   logic flush_pending_q;
+  logic take_flush;
   seq_t gap;
   logic check;
   logic gap_small;
@@ -98,8 +100,12 @@ module lntl_ingress
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
+      stage_last_q  <= 1'b0;
+      stage_flush_q <= 1'b0;
     end else if (in_take) begin
       stage_valid_q <= 1'b1;
+      stage_last_q  <= s_axis_tlast;
+      stage_flush_q <= flush_pending_q || regs.flush_req;
     end else if (stage_take) begin
       stage_valid_q <= 1'b0;
     end
@@ -109,7 +115,6 @@ module lntl_ingress
     if (in_take) begin
       stage_data_q <= s_axis_tdata;
       stage_user_q <= s_axis_tuser;
-      stage_last_q <= s_axis_tlast;
     end
   end
 
@@ -247,26 +252,33 @@ module lntl_ingress
   assign frame.feat = feat_q[rd_ptr_q];
 
   // SEQUENCE CHECK
-  // A host flush in the cycle a frame starts belongs to that frame.
+  // A host flush goes to the first frame whose first beat reaches the port
+  // after the request. A beat already waiting in the stage does not take it.
+  assign take_flush = flush_pending_q && stage_flush_q;
   assign gap = stage_user_q - expect_q;
-  assign check = expect_valid_q && !regs.flush_req;
+  assign check = expect_valid_q && !take_flush;
   assign gap_back = check && gap[SeqW-1];
   assign gap_flush = check && !gap[SeqW-1] && |gap[SeqW-2:7];
   assign gap_small = check && gap[SeqW-1:7] == '0 && gap != '0;
-  assign frame_flush = flush_pending_q || regs.flush_req || gap_flush || gap_back;
+  assign frame_flush = take_flush || gap_flush || gap_back;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       expect_q <= '0;
       expect_valid_q <= 1'b0;
-      flush_pending_q <= 1'b0;
     end else if (start) begin
       expect_q <= stage_user_q + SeqW'(1);
       expect_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
       flush_pending_q <= 1'b0;
     end else if (regs.flush_req) begin
-      expect_valid_q  <= 1'b0;
       flush_pending_q <= 1'b1;
+    end else if (start && take_flush) begin
+      flush_pending_q <= 1'b0;
     end
   end
 
