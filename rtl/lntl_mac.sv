@@ -342,6 +342,11 @@ module lntl_mac
     end
   end
 
+  // UNUSED TAGS
+  logic unused_tags;
+
+  assign unused_tags = ^{wgt.last, wgt.fin};
+
   // IDLE
   assign abort.idle = !cmd_live_q && !s1_q.valid && !s2_q.valid && !s3_q.valid && !s4_q.valid
       && proj_credit_q == '0 && score_credit_q == '0;

@@ -1,0 +1,10 @@
+lntl_tab_pkg.sv
+lntl_pkg.sv
+lntl_sum_if.sv
+lntl_kv_if.sv
+lntl_ovec_if.sv
+lntl_abort_if.sv
+lntl_res_fifo.sv
+lntl_lns8_lin.sv
+lntl_lns8_log.sv
+lntl_smax.sv
