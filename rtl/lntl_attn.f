@@ -13,11 +13,13 @@ lntl_abort_if.sv
 lntl_event_if.sv
 lntl_reg_if.sv
 lntl_wctl_if.sv
+lntl_ctl_pkg.sv
 lntl_post_if.sv
 lntl_secded_enc.sv
 lntl_secded_dec.sv
 lntl_ram_line.sv
 lntl_ingress.sv
+lntl_seq_prog.sv
 lntl_seq.sv
 lntl_res_fifo.sv
 lntl_csa_tree.sv
@@ -25,6 +27,8 @@ lntl_lns8_lin.sv
 lntl_lns8_log.sv
 lntl_mac.sv
 lntl_smax.sv
+lntl_post_norm.sv
+lntl_post_mask.sv
 lntl_post.sv
 lntl_kvpage.sv
 lntl_wmem.sv
