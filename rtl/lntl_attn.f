@@ -31,6 +31,11 @@ lntl_post_norm.sv
 lntl_post_mask.sv
 lntl_post.sv
 lntl_kvpage.sv
+lntl_fifo.sv
+lntl_crc32.sv
+lntl_wmem_loader.sv
+lntl_wmem_stream.sv
+lntl_wmem_scrub.sv
 lntl_wmem.sv
 lntl_csr_log.sv
 lntl_csr.sv
