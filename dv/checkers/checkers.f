@@ -1,0 +1,2 @@
+lntl_ingress_chk.sv
+lntl_csr_chk.sv

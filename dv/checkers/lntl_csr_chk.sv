@@ -1,0 +1,213 @@
+// Assertions bound into the register block.
+module lntl_csr_chk
+  import lntl_pkg::*;
+#(
+    parameter int unsigned Units = 4,
+    parameter int unsigned LogDepth = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [11:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [ 3:0] pstrb,
+    input logic [31:0] prdata,
+    input logic        pready,
+    input logic        pslverr,
+
+    // INTERRUPT
+    input logic       irq_o,
+    input logic [4:0] irq_status,
+    input logic [4:0] irq_enable,
+
+    // CONTROL PULSES
+    input logic load_req,
+    input logic flush_req,
+
+    // COUNTERS
+    input logic [31:0] count      [Events],
+    input logic        count_write,
+    input logic [31:0] lost,
+    input logic        lost_write,
+
+    // LOG
+    input logic     [Units-1:0] log_req,
+    input logic     [Units-1:0] log_grant,
+    input err_rec_t             log_rec  [Units],
+    input logic                 push,
+    input logic                 pop,
+    input logic     [      4:0] log_count
+);
+
+  logic [4:0] count_next;
+
+  assign count_next = log_count + 5'(push) - 5'(pop);
+
+  // RESET
+  a_no_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !pready)
+  else $error("PREADY high in reset");
+
+  a_known_outputs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {pready, pslverr, irq_o, load_req, flush_req, log_grant}
+  ))
+  else $error("unknown control output");
+
+  // APB
+  // The first three properties check the requester in the testbench.
+  a_apb_access_follows_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel && !penable |=> psel && penable)
+  else $error("APB setup phase not followed by an access phase");
+
+  a_apb_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel && !(penable && pready) |=> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ))
+  else $error("APB request changed during a transfer");
+
+  a_apb_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel && penable && pready |=> !penable)
+  else $error("APB access phase continued after PREADY");
+
+  a_slverr_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr |-> psel && penable && pready)
+  else $error("PSLVERR outside an access phase");
+
+  a_read_data_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel && penable && !pwrite |-> !$isunknown(
+      prdata
+  ))
+  else $error("unknown read data");
+
+  // INTERRUPT
+  a_irq_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == |(irq_status & irq_enable))
+  else $error("irq_o differs from status and enable");
+
+  // CONTROL PULSES
+  a_load_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_req |=> !load_req)
+  else $error("load request longer than one cycle");
+
+  a_flush_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_req |=> !flush_req)
+  else $error("flush request longer than one cycle");
+
+  // COUNTERS
+  for (genvar k = 0; k < Events; k++) begin : g_count
+    logic [31:0] value;
+    logic cleared;
+    assign value   = count[k];
+    assign cleared = count_write && paddr[5:2] == 4'(k);
+
+    a_saturate :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) value == '1 && !cleared |=> value == '1)
+    else $error("counter %0d left saturation", k);
+
+    a_no_wrap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !cleared |=> value >= $past(value))
+    else $error("counter %0d decreased without a write", k);
+  end
+
+  a_lost_saturate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lost == '1 && !lost_write |=> lost == '1)
+  else $error("lost-record counter left saturation");
+
+  a_lost_no_wrap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lost_write |=> lost >= $past(lost))
+  else $error("lost-record counter decreased without a write");
+
+  // LOG
+  a_grant_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(log_grant))
+  else $error("several log grants in one cycle");
+
+  a_grant_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (log_grant & ~log_req) == '0)
+  else $error("log grant without a request");
+
+  a_grant_some :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_req != '0 |-> log_grant != '0)
+  else $error("log request left without a grant");
+
+  for (genvar u = 0; u < Units; u++) begin : g_unit
+    err_rec_t record;
+    assign record = log_rec[u];
+
+    a_unit_holds :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        log_req[u] && !log_grant[u] |=> log_req[u] && $stable(
+        record
+    ))
+    else $error("unit %0d dropped or changed a waiting record", u);
+  end
+
+  a_log_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_count <= 5'(LogDepth))
+  else $error("log count above its depth");
+
+  a_log_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      log_count == 5'(LogDepth) && !pop |-> !push)
+  else $error("push into a full log");
+
+  a_log_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> log_count != '0)
+  else $error("pop from an empty log");
+
+  a_log_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> log_count == $past(count_next))
+  else $error("log count does not follow pushes and pops");
+
+  // COVER
+  c_log_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) log_count == 5'(LogDepth));
+  c_push_pop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) push && pop);
+  c_many_units :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $countones(log_req) > 1);
+  c_slverr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pslverr);
+
+endmodule
+
+bind lntl_csr lntl_csr_chk u_csr_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .psel       (psel),
+    .penable    (penable),
+    .pwrite     (pwrite),
+    .paddr      (paddr),
+    .pwdata     (pwdata),
+    .pstrb      (pstrb),
+    .prdata     (prdata),
+    .pready     (pready),
+    .pslverr    (pslverr),
+    .irq_o      (irq_o),
+    .irq_status (irq_status_q),
+    .irq_enable (irq_enable_q),
+    .load_req   (regs.load_req),
+    .flush_req  (regs.flush_req),
+    .count      (count_q),
+    .count_write(count_write),
+    .lost       (log_lost),
+    .lost_write (lost_write),
+    .log_req    (log_req),
+    .log_grant  (log_grant),
+    .log_rec    (log_rec),
+    .push       (u_log.push),
+    .pop        (u_log.pop),
+    .log_count  (log_count)
+);
