@@ -1,0 +1,2 @@
+-F ../../../rtl/lntl_smax.f
+tb_smax.sv
