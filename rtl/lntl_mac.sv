@@ -75,10 +75,10 @@ module lntl_mac
   assign score_room = score_credit_q != CreditW'(QueueDepth);
 
   // Only the beat that closes a dot product needs a queue entry, so earlier beats run on.
-  assign proj_gate = proj_mode && !abort.abort && (proj_room || !act.last);
+  assign proj_gate = rst_ni && proj_mode && !abort.abort && (proj_room || !act.last);
   assign wgt.ready = proj_gate && act.valid;
   assign act.ready = proj_gate && wgt.valid;
-  assign key.ready = score_mode && !abort.abort && score_room;
+  assign key.ready = rst_ni && score_mode && !abort.abort && score_room;
 
   assign proj_take = proj_gate && wgt.valid && act.valid;
   assign score_take = key.ready && key.valid;
@@ -86,7 +86,7 @@ module lntl_mac
   assign active_o = take;
 
   assign cmd_end = (proj_take && act.fin) || (score_take && key.meta.pass_last);
-  assign cmd.ready = !abort.abort && (!cmd_live_q || cmd_end);
+  assign cmd.ready = rst_ni && !abort.abort && (!cmd_live_q || cmd_end);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || abort.abort) begin

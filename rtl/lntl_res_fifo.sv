@@ -22,10 +22,11 @@ module lntl_res_fifo #(
   logic do_push;
   logic do_pop;
 
-  assign do_pop  = pop_i && count_q != '0;
+  assign do_pop  = pop_i && valid_o;
   assign do_push = push_i && (count_q != CountW'(Depth) || do_pop);
 
-  assign valid_o = count_q != '0;
+  // Nothing leaves while the queue is held in reset.
+  assign valid_o = rst_ni && count_q != '0;
   assign data_o  = store_q[read_q];
 
   // POINTERS

@@ -55,7 +55,7 @@ module lntl_smax
   logic [Entries-1:0] entry_ok_q;
 
   // A new block also needs a free record, so that a run of short blocks cannot overrun them.
-  assign score.ready = !abort.abort && used_q != UsedW'(Entries)
+  assign score.ready = rst_ni && !abort.abort && used_q != UsedW'(Entries)
       && (in_block_q || blocks_q != (RecordW + 1)'(Records));
   assign score_take = score.valid && score.ready;
   assign score_end = score.meta.block_last || score.meta.pass_last;
@@ -259,7 +259,7 @@ module lntl_smax
   lns8_t weight;
 
   assign record = records_q[block_read_q];
-  assign value.ready = !abort.abort && record_done_q[block_read_q]
+  assign value.ready = rst_ni && !abort.abort && record_done_q[block_read_q]
       && credit_q != CreditW'(OutDepth);
   assign value_take = value.valid && value.ready;
   assign value_end = value.meta.block_last || value.meta.pass_last;
