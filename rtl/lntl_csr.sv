@@ -68,8 +68,10 @@ module lntl_csr
   localparam int unsigned LogCountW = $clog2(LogDepth) + 1;
 
   // APB
-  logic setup;
+  logic capture;
+  logic captured_q;
   logic access;
+  logic done;
   logic write;
   logic [31:0] strobe_mask;
   logic [31:0] wdata;
@@ -132,11 +134,14 @@ module lntl_csr
   logic [31:0] log_lost;
 
   // APB
-  // Read data and the error flag are registered in the setup phase, so every
-  // access completes with no wait state and PRDATA leaves a flop.
-  assign setup  = psel && !penable;
+  // Read data and the error flag are registered in the setup phase, so an
+  // access completes with no wait state and PRDATA leaves a flop. A transfer
+  // whose setup phase fell in reset captures in its first access cycle and
+  // waits one cycle.
+  assign capture = psel && !captured_q;
   assign access = psel && penable;
-  assign write  = access && pwrite;
+  assign done = access && pready;
+  assign write = done && pwrite;
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
@@ -223,19 +228,23 @@ module lntl_csr
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      captured_q <= 1'b0;
       rdata_q <= '0;
       error_q <= 1'b0;
       log_seen_q <= 1'b0;
-    end else if (setup) begin
+    end else if (capture) begin
+      captured_q <= 1'b1;
       rdata_q <= pwrite ? '0 : rdata_d;
       error_q <= error_d;
       log_seen_q <= log_valid;
+    end else if (done) begin
+      captured_q <= 1'b0;
     end
   end
 
-  assign pready  = rst_ni;
+  assign pready  = rst_ni && captured_q;
   assign prdata  = rdata_q;
-  assign pslverr = access && error_q;
+  assign pslverr = done && error_q;
 
   // WRITE STROBES
   always_comb begin
@@ -268,7 +277,7 @@ module lntl_csr
 
   // A read of LOG_DATA1 pops only the record that its setup phase saw, so a
   // record arriving in the access cycle is never popped unread.
-  assign log_pop = access && !pwrite && log_seen_q && {paddr[11:2], 2'b00} == AddrLogData1;
+  assign log_pop = done && !pwrite && log_seen_q && {paddr[11:2], 2'b00} == AddrLogData1;
 
   // CONTROL
   always_ff @(posedge clk_i) begin
