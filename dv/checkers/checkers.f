@@ -1,2 +1,3 @@
 lntl_ingress_chk.sv
 lntl_csr_chk.sv
+lntl_wmem_chk.sv

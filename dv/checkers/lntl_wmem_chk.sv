@@ -1,0 +1,262 @@
+// Assertions bound into the weight store.
+module lntl_wmem_chk
+  import lntl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // AXI4 READ
+    input logic [AxiIdW-1:0] arid,
+    input logic [      31:0] araddr,
+    input logic [       7:0] arlen,
+    input logic [       2:0] arsize,
+    input logic [       1:0] arburst,
+    input logic [       3:0] arcache,
+    input logic [       2:0] arprot,
+    input logic              arvalid,
+    input logic              arready,
+    input logic              rready,
+
+    // STREAM
+    input logic   cmd_valid,
+    input logic   cmd_ready,
+    input wcmd_t  cmd,
+    input logic   wgt_valid,
+    input logic   wgt_ready,
+    input slice_t wgt_data,
+    input logic   wgt_last,
+    input logic   wgt_fin,
+    input logic   gain_valid,
+    input logic   gain_ready,
+    input slice_t gain_data,
+    input logic   gain_last,
+    input logic   gain_fin,
+    input logic   abort,
+    input logic   idle,
+    input logic   weights_valid,
+
+    // EVENTS
+    input logic     log_valid,
+    input logic     log_ready,
+    input err_rec_t log_rec,
+
+    // STORE ACCESS
+    input logic      load_busy,
+    input logic      load_write,
+    input wgt_line_t load_line,
+    input logic      stream_read,
+    input logic      maint_grant,
+    input logic      maint_access,
+    input wgt_line_t maint_line,
+    input logic      scrub_op,
+
+    // QUEUES
+    input logic       cmd_push,
+    input logic       cmd_pop,
+    input logic [1:0] cmd_count,
+    input logic       prefetch_push,
+    input logic       prefetch_pop,
+    input logic [1:0] prefetch_count,
+    input logic       wb_push,
+    input logic       wb_pop,
+    input logic [2:0] wb_count,
+    input logic [2:0] outstanding
+);
+
+  localparam int unsigned CmdDepth = 2;
+  localparam int unsigned PrefetchLines = 2;
+  localparam int unsigned WbDepth = 4;
+  localparam int unsigned MaxBursts = 4;
+  localparam logic [12:0] PageBytes = 13'h1000;
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !arvalid && !rready);
+
+  a_rready_out_of_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> rready);
+
+  // AR CHANNEL
+  a_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arvalid && !arready |=> arvalid && $stable(
+      araddr
+  ) && $stable(
+      arlen
+  ) && $stable(
+      arid
+  ));
+
+  a_ar_fixed_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arvalid |-> arid == '0 && arsize == 3'd3 && arburst == 2'b01 && arcache == 4'b0011 &&
+      arprot == 3'b000);
+
+  a_ar_whole_lines :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arvalid |-> araddr[4:0] == '0 && arlen[1:0] == 2'd3);
+
+  a_ar_no_4k_crossing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arvalid |-> ({1'b0, araddr[11:0]} + {2'b00, arlen, 3'b000} + 13'd8) <= PageBytes);
+
+  a_bursts_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding <= 3'(MaxBursts));
+
+  // SLICE HANDSHAKES
+  a_wgt_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wgt_valid && !wgt_ready && !abort |=>
+      wgt_valid && $stable(
+      wgt_data
+  ) && $stable(
+      wgt_last
+  ) && $stable(
+      wgt_fin
+  ));
+
+  a_gain_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      gain_valid && !gain_ready && !abort |=>
+      gain_valid && $stable(
+      gain_data
+  ) && $stable(
+      gain_last
+  ) && $stable(
+      gain_fin
+  ));
+
+  a_one_destination :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wgt_valid && gain_valid));
+
+  a_cmd_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid && !cmd_ready && !abort |=> abort || (cmd_valid && $stable(
+      cmd
+  )));
+
+  a_no_stream_without_weights :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stream_read || wgt_valid || gain_valid |-> weights_valid);
+
+  a_idle_after_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort |=> idle);
+
+  // STORE ACCESS
+  a_one_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {load_write, stream_read, maint_grant}
+  ));
+
+  a_no_stream_during_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stream_read |-> !load_busy);
+
+  a_stream_every_second_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stream_read |=> !stream_read);
+
+  a_load_in_image :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_write |-> load_line < WgtLineW'(WgtImageLines));
+
+  a_scrub_in_image :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_access && scrub_op |-> maint_line < WgtLineW'(WgtImageLines));
+
+  // QUEUE BOUNDS
+  a_cmd_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_push |-> cmd_count < 2'(CmdDepth));
+
+  a_cmd_pop_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_pop |-> cmd_count != '0);
+
+  a_prefetch_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prefetch_push |-> prefetch_count < 2'(PrefetchLines));
+
+  a_prefetch_pop_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prefetch_pop |-> prefetch_count != '0);
+
+  a_wb_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_push |-> wb_count < 3'(WbDepth));
+
+  a_wb_pop_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_pop |-> wb_count != '0);
+
+  a_queue_bounds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_count <= 2'(CmdDepth) && prefetch_count <= 2'(PrefetchLines) &&
+      wb_count <= 3'(WbDepth));
+
+  // EVENT LOG
+  a_log_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      log_valid && !log_ready |=> log_valid && $stable(
+      log_rec
+  ));
+
+  // COVER
+  c_back_to_back_commands :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cmd_pop && prefetch_push);
+
+  c_write_back_queue_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wb_count == 3'(WbDepth));
+
+  c_stream_blocks_engine :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) maint_access && stream_read);
+
+  c_abort_with_stream :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort && !idle);
+
+endmodule
+
+bind lntl_wmem lntl_wmem_chk u_wmem_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .arid          (m_axi_arid),
+    .araddr        (m_axi_araddr),
+    .arlen         (m_axi_arlen),
+    .arsize        (m_axi_arsize),
+    .arburst       (m_axi_arburst),
+    .arcache       (m_axi_arcache),
+    .arprot        (m_axi_arprot),
+    .arvalid       (m_axi_arvalid),
+    .arready       (m_axi_arready),
+    .rready        (m_axi_rready),
+    .cmd_valid     (cmd.valid),
+    .cmd_ready     (cmd.ready),
+    .cmd           (cmd.cmd),
+    .wgt_valid     (wgt.valid),
+    .wgt_ready     (wgt.ready),
+    .wgt_data      (wgt.data),
+    .wgt_last      (wgt.last),
+    .wgt_fin       (wgt.fin),
+    .gain_valid    (gain.valid),
+    .gain_ready    (gain.ready),
+    .gain_data     (gain.data),
+    .gain_last     (gain.last),
+    .gain_fin      (gain.fin),
+    .abort         (abort.abort),
+    .idle          (abort.idle),
+    .weights_valid (ctl.weights_valid),
+    .log_valid     (events.log_valid),
+    .log_ready     (events.log_ready),
+    .log_rec       (events.log_rec),
+    .load_busy     (load_busy),
+    .load_write    (load_write),
+    .load_line     (load_line),
+    .stream_read   (stream_read),
+    .maint_grant   (maint_grant),
+    .maint_access  (maint_access),
+    .maint_line    (maint_line),
+    .scrub_op      (scrub_op),
+    .cmd_push      (u_stream.cmd_push),
+    .cmd_pop       (u_stream.cmd_pop),
+    .cmd_count     (u_stream.cmd_count),
+    .prefetch_push (u_stream.prefetch_push),
+    .prefetch_pop  (u_stream.prefetch_pop),
+    .prefetch_count(u_stream.prefetch_count),
+    .wb_push       (u_scrub.u_wb_queue.push_i),
+    .wb_pop        (u_scrub.wb_pop),
+    .wb_count      (u_scrub.wb_count),
+    .outstanding   (u_loader.outstanding)
+);
