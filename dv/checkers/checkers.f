@@ -1,3 +1,6 @@
 lntl_ingress_chk.sv
 lntl_csr_chk.sv
 lntl_wmem_chk.sv
+lntl_res_fifo_chk.sv
+lntl_mac_chk.sv
+lntl_smax_chk.sv

@@ -1,0 +1,233 @@
+// Assertions bound into the softmax unit.
+module lntl_smax_chk
+  import lntl_pkg::*;
+#(
+    parameter int unsigned Entries = 34,
+    parameter int unsigned UsedW = 6,
+    parameter int unsigned Records = 4,
+    parameter int unsigned RecordW = 2,
+    parameter int unsigned OutDepth = 4,
+    parameter int unsigned CreditW = 3,
+    parameter int unsigned WeightExpW = 19
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // SCORES AND VALUES
+    input logic     score_valid,
+    input logic     score_ready,
+    input acc_t     score_sum,
+    input lns8_t    score_code,
+    input kv_meta_t score_meta,
+    input logic     score_fin,
+    input logic     value_valid,
+    input logic     value_ready,
+    input slice_t   value_data,
+    input kv_meta_t value_meta,
+
+    // OUTPUT
+    input logic         ovec_valid,
+    input logic         ovec_ready,
+    input logic   [1:0] ovec_head,
+    input slice_t       ovec_data,
+
+    // ABORT
+    input logic abort,
+    input logic idle,
+
+    // INTERNAL
+    input logic                         value_take,
+    input logic                         counted,
+    input logic signed [WeightExpW-1:0] weight_exp,
+    input logic        [     UsedW-1:0] used_q,
+    input logic        [     RecordW:0] blocks_q,
+    input logic        [   CreditW-1:0] credit_q,
+    input logic        [   CreditW-1:0] out_count,
+    input logic                         den_write,
+    input acc_t                         den_q
+);
+
+  localparam int unsigned BlockMax = 17;
+  localparam int unsigned TagDepth = 64;
+  localparam int unsigned TagPtrW = $clog2(TagDepth);
+
+  // RESET
+  a_no_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !score_ready && !value_ready)
+  else $error("softmax takes a transfer in reset");
+
+  a_no_valid_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !ovec_valid)
+  else $error("softmax offers an output in reset");
+
+  a_known_outputs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {score_ready, value_ready, ovec_valid, idle}
+  ))
+  else $error("unknown softmax control output");
+
+  // SOURCES HOLD THEIR OFFER
+  a_score_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      score_valid && !score_ready && !abort |=>
+      score_valid && $stable(
+      {score_sum, score_code, score_meta, score_fin}
+  ))
+  else $error("score changed before it was taken");
+
+  a_value_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      value_valid && !value_ready && !abort |=> value_valid && $stable(
+      {value_data, value_meta}
+  ))
+  else $error("value half-line changed before it was taken");
+
+  a_ovec_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ovec_valid && !ovec_ready && !abort |=> ovec_valid && $stable(
+      {ovec_head, ovec_data}
+  ))
+  else $error("attention output changed before it was taken");
+
+  a_pass_last_closes_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      score_valid && score_meta.pass_last |-> score_meta.block_last)
+  else $error("score pass_last without block_last");
+
+  // BLOCK SIZE
+  logic [4:0] block_size_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || abort) begin
+      block_size_q <= '0;
+    end else if (score_valid && score_ready) begin
+      block_size_q <= (score_meta.block_last || score_meta.pass_last) ? '0 : block_size_q + 1'b1;
+    end
+  end
+
+  a_block_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      score_valid && score_ready |-> block_size_q < 5'(BlockMax))
+  else $error("score block longer than 17 entries");
+
+  // VALUE TAGS FOLLOW SCORE TAGS
+  kv_meta_t tag_q[TagDepth];
+  logic [TagPtrW-1:0] tag_write_q;
+  logic [TagPtrW-1:0] tag_read_q;
+  kv_meta_t expected_tag;
+  logic unused_tag_ok;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || abort) begin
+      tag_write_q <= '0;
+      tag_read_q  <= '0;
+    end else begin
+      if (score_valid && score_ready) begin
+        tag_write_q <= tag_write_q + 1'b1;
+      end
+      if (value_valid && value_ready) begin
+        tag_read_q <= tag_read_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (score_valid && score_ready) begin
+      tag_q[tag_write_q] <= score_meta;
+    end
+  end
+
+  assign expected_tag  = tag_q[tag_read_q];
+  assign unused_tag_ok = expected_tag.ok;
+
+  a_value_after_score :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      value_valid && value_ready |-> tag_read_q != tag_write_q)
+  else $error("value taken before its score");
+
+  a_value_tags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      value_valid && value_ready |->
+      value_meta.head == expected_tag.head && value_meta.slot == expected_tag.slot
+      && value_meta.own == expected_tag.own && value_meta.block_last == expected_tag.block_last
+      && value_meta.pass_last == expected_tag.pass_last)
+  else $error("value tags differ from the score tags");
+
+  // BUFFER AND CREDIT BOUNDS
+  a_entries_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) used_q <= UsedW'(Entries))
+  else $error("score buffer over its size");
+
+  a_records_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) blocks_q <= (RecordW + 1)'(Records))
+  else $error("more blocks in flight than records");
+
+  a_credit_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditW'(OutDepth))
+  else $error("output credits above the queue depth");
+
+  a_out_covered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_count <= credit_q)
+  else $error("output queue holds a head without a credit");
+
+  // ARITHMETIC INVARIANTS
+  a_weight_at_most_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) value_take && counted |-> weight_exp <= 0)
+  else $error("a counted score lies above the running maximum");
+
+  a_den_not_negative :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) den_write |=> !den_q[AccW-1])
+  else $error("softmax denominator went negative");
+
+  // ABORT
+  a_idle_after_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort |=> idle)
+  else $error("softmax not idle in the cycle after an abort");
+
+  a_nothing_taken_in_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort |-> !score_ready && !value_ready)
+  else $error("softmax takes a transfer in an abort cycle");
+
+  a_idle_means_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle |-> !ovec_valid)
+  else $error("softmax idle with an output waiting");
+
+endmodule
+
+bind lntl_smax lntl_smax_chk #(
+    .Entries   (Entries),
+    .UsedW     (UsedW),
+    .Records   (Records),
+    .RecordW   (RecordW),
+    .OutDepth  (OutDepth),
+    .CreditW   (CreditW),
+    .WeightExpW(WeightExpW)
+) u_smax_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .score_valid(score.valid),
+    .score_ready(score.ready),
+    .score_sum  (score.sum),
+    .score_code (score.code),
+    .score_meta (score.meta),
+    .score_fin  (score.fin),
+    .value_valid(value.valid),
+    .value_ready(value.ready),
+    .value_data (value.data),
+    .value_meta (value.meta),
+    .ovec_valid (ovec.valid),
+    .ovec_ready (ovec.ready),
+    .ovec_head  (ovec.head),
+    .ovec_data  (ovec.data),
+    .abort      (abort.abort),
+    .idle       (abort.idle),
+    .value_take (value_take),
+    .counted    (counted),
+    .weight_exp (weight_exp),
+    .used_q     (used_q),
+    .blocks_q   (blocks_q),
+    .credit_q   (credit_q),
+    .out_count  (u_out_queue.count_q),
+    .den_write  (v3_q.valid),
+    .den_q      (den_q)
+);
