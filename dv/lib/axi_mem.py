@@ -49,6 +49,7 @@ class AxiReadMemory:
         self.bursts = []
         self.errors = []
         self.beats_sent = 0
+        self.error_beats_sent = 0
         self.stray_accepted = 0
         self.fetched = collections.Counter()
         self.queue = collections.deque()
@@ -61,6 +62,7 @@ class AxiReadMemory:
         self.base = base
         self.image = bytes(image)
         self.fetched.clear()
+        self.error_beats_sent = 0
 
     def _idle_outputs(self):
         self.arready.value = 0
@@ -170,6 +172,8 @@ class AxiReadMemory:
                 self.rvalid.value = 1
                 await self._handshake()
                 self.beats_sent += 1
+                if resp != RESP_OKAY:
+                    self.error_beats_sent += 1
                 if kind == "stray":
                     self.stray_accepted += 1
             if not self.queue:

@@ -71,11 +71,12 @@ class MaskScoreboard:
         return sum(1 for item in self.pending if item[0] == "frame")
 
     def settle(self):
-        """Apply queued calls that no frame waits behind (a load after the last frame)."""
+        """Apply the queued calls ahead of the next frame; returns the last call's result per branch."""
+        results = None
         while self.pending and self.pending[0][0] == "call":
             _, method, args, kwargs = self.pending.popleft()
-            self.results_of_call = [getattr(c, method)(*args, **kwargs) for c in self.candidates]
-        return getattr(self, "results_of_call", None)
+            results = [getattr(c, method)(*args, **kwargs) for c in self.candidates]
+        return results
 
     def on_mask(self, mask):
         self.masks_seen += 1
@@ -117,6 +118,12 @@ class MaskScoreboard:
         engine = self.candidates[0]
         engine.frame(seq, features, **variant)
         return engine
+
+    def reset(self):
+        """A reset of the block drops every frame in flight; the model restarts from its reset state."""
+        self.pending.clear()
+        self.candidates = [self.candidates[0]]
+        self.candidates[0].reset()
 
     def error(self, text):
         if len(self.errors) < 20:

@@ -4,18 +4,24 @@ import logging
 import zlib
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from apb import ApbDriver
 from axi_mem import AxiReadMemory
 from axis import AxisSink, AxisSource, frame_beats, padded_features
 from clock_reset import ClockReset
 from ram_access import RamAccess
+from regs import EVENTS, RegisterMap
 from scoreboard import MaskScoreboard
 from watchdog import Watchdog
 
 LOAD_BASE = 0x4000_0000
 LOAD_POLL = 256
+LOAD_BOUND = 120_000
+MODEL_EVENTS = [
+    "EvKvCe", "EvKvUe", "EvKvRetire", "EvKvWbDrop", "EvWCe", "EvWUe", "EvWScrubUe", "EvWWbDrop",
+    "EvCrcFail", "EvAxiErr", "EvStrayR", "EvDeadline", "EvSeqGap", "EvSeqFlush", "EvSeqBack", "EvFrameBad",
+]
 
 
 class TopEnv:
@@ -28,7 +34,7 @@ class TopEnv:
         self.memory = AxiReadMemory(dut, self.clock_reset, seed=seed + 2)
         self.apb = ApbDriver(dut, self.clock_reset)
         self.ram = RamAccess(dut)
-        self.registers = registers
+        self.regs = registers if registers is not None else RegisterMap()
         self.engine = engine
         self.board = MaskScoreboard(engine, self.log)
         self.sink.listeners.append(self.board.on_mask)
@@ -47,6 +53,150 @@ class TopEnv:
         self.watchdog = Watchdog(
             self.clock_reset, bound_cycles, stall=stall_cycles, busy=lambda: self.board.outstanding() > 0
         ).start()
+
+    # REGISTERS
+    def reg(self, name):
+        return self.regs.get(f"LNTL_{name}")
+
+    def field(self, register, name):
+        return self.regs.get(f"LNTL_{register}_{name}_MASK")
+
+    async def read(self, name):
+        return await self.apb.read(self.reg(name))
+
+    async def write(self, name, value):
+        await self.apb.write(self.reg(name), value)
+
+    async def status(self):
+        return await self.read("STATUS")
+
+    async def counters(self):
+        """Event counters by the model's event names."""
+        out = {}
+        for index, name in enumerate(MODEL_EVENTS):
+            out[name] = await self.apb.read(self.regs.get("LNTL_COUNT_BASE") + 4 * index)
+        return out
+
+    async def clear_counters(self):
+        for index in range(len(EVENTS)):
+            await self.apb.write(self.regs.get("LNTL_COUNT_BASE") + 4 * index, 0)
+
+    async def compare_counters(self, names=None, engine=None):
+        """Counters in the registers against the model's; returns the differences."""
+        engine = engine or self.board.engine
+        seen = await self.counters()
+        differences = {}
+        for name in names or MODEL_EVENTS:
+            if seen[name] != engine.counters[name]:
+                differences[name] = (seen[name], engine.counters[name])
+        return seen, differences
+
+    async def set_deadline(self, cycles):
+        await self.write("DEADLINE", cycles)
+
+    async def host_flush(self):
+        await self.write("CTRL", self.field("CTRL", "FLUSH"))
+
+    async def set_scrub(self, enable, interval=None):
+        if interval is not None:
+            await self.write("SCRUB_INTERVAL", interval)
+        await self.write("CTRL", self.field("CTRL", "SCRUB_EN") if enable else 0)
+
+    # WEIGHT LOAD
+    async def start_load(self, image, crc=None, base=LOAD_BASE, error_addresses=()):
+        """Program and start a load through AXI; the model sees the load start here."""
+        crc = image_crc(image) if crc is None else crc
+        self.memory.load_image(base, image)
+        self.memory.error_addresses = set(error_addresses)
+        done = self.field("IRQ", "LOAD_DONE") | self.field("IRQ", "LOAD_FAIL")
+        await self.write("IRQ_STATUS", done)
+        await self.write("LOAD_ADDR", base)
+        await self.write("CRC_EXPECT", crc)
+        self.board.call("start_load")
+        await self.write("CTRL", self.field("CTRL", "LOAD"))
+        self.load_started = self.clock_reset.cycle()
+        return crc
+
+    async def wait_load(self, bound=LOAD_BOUND):
+        """Poll STATUS until the load has been seen busy and is no longer; returns (ok, cycles).
+
+        ok is WEIGHTS_VALID without LOAD_FAILED. The interrupt status must agree with it.
+        """
+        done = self.field("IRQ", "LOAD_DONE")
+        fail = self.field("IRQ", "LOAD_FAIL")
+        busy = self.field("STATUS", "LOAD_BUSY") | self.field("STATUS", "LOAD_PENDING")
+        seen_busy = False
+        waited = 0
+        while waited < bound:
+            status = await self.status()
+            if status & busy:
+                seen_busy = True
+            elif seen_busy:
+                break
+            await ClockCycles(self.clock_reset.clk, LOAD_POLL)
+            waited += LOAD_POLL
+        else:
+            raise AssertionError(f"weight load did not end within {bound} cycles (busy seen: {seen_busy})")
+        cycles = self.clock_reset.cycle() - self.load_started
+        ok = bool(status & self.field("STATUS", "WEIGHTS_VALID")) and not status & self.field("STATUS", "LOAD_FAILED")
+        irq = await self.read("IRQ_STATUS")
+        expected_bit = done if ok else fail
+        if not irq & expected_bit or irq & (done | fail) == done | fail:
+            self.board.error(f"IRQ_STATUS {irq:#x} after a load that {'passed' if ok else 'failed'}")
+        await self.write("IRQ_STATUS", done | fail)
+        return ok, cycles
+
+    async def load(self, image, crc=None, base=LOAD_BASE, error_addresses=(), expect_ok=None):
+        """Load weights through AXI while no frame is in flight and check the outcome with the model."""
+        assert self.board.outstanding() == 0, "load while frames are in flight"
+        crc = await self.start_load(image, crc, base, error_addresses)
+        ok, cycles = await self.wait_load()
+        axi_error = self.memory.error_beats_sent > 0
+        self.board.call("finish_load", image, crc, axi_error)
+        model_ok = self.board.settle()[0]
+        self.log.info("load of %d bytes took %d cycles, ok %s (model %s)", len(image), cycles, ok, model_ok)
+        assert ok == model_ok, f"load outcome {ok}, model {model_ok}"
+        if expect_ok is not None:
+            assert ok == expect_ok, f"load outcome {ok}, expected {expect_ok}"
+        if not error_addresses:
+            assert self.memory.image_fetched_once(), "loader did not read every image beat exactly once"
+        return ok
+
+    # RESET
+    async def reset_block(self, cycles=8):
+        """Reset in mid-traffic: check that no port takes a transfer while rst_ni is low."""
+        dut = self.dut
+        clk = self.clock_reset.clk
+        self.source.flush()
+        self.sink.stop()
+        await RisingEdge(clk)
+        self.clock_reset.rst_n.value = 0
+        for listener in self.clock_reset.reset_listeners:
+            listener()
+        self.board.reset()
+        await RisingEdge(clk)
+        for cycle in range(cycles):
+            await RisingEdge(clk)
+            await ReadOnly()
+            for name in ("s_axis_feat_tready", "m_axis_mask_tvalid", "m_axi_arvalid", "m_axi_rready", "s_apb_pready"):
+                if int(getattr(dut, name).value):
+                    self.board.error(f"{name} high in reset cycle {cycle}")
+        await RisingEdge(clk)
+        self.clock_reset.rst_n.value = 1
+        self.sink.restart()
+
+    async def wait_frame_quiet(self, extra=256):
+        """Wait for every mask, then for STATUS.FRAME_BUSY low, so that frame-end work is over."""
+        await self.wait_idle()
+        busy = self.field("STATUS", "FRAME_BUSY")
+        for _ in range(200):
+            if not (await self.status()) & busy:
+                break
+            await ClockCycles(self.clock_reset.clk, 64)
+        else:
+            raise AssertionError("STATUS.FRAME_BUSY stuck after the last mask")
+        await ClockCycles(self.clock_reset.clk, extra)
+        self.board.settle()
 
     # FRAMES
     def send_frame(self, seq, features, shape="good", count=4, extra=0, variants=None, **model_args):
@@ -98,3 +248,23 @@ def image_crc(image):
 
 def start_task(coro):
     return cocotb.start_soon(coro)
+
+
+async def start_env(dut, bound_cycles, seed=1, stall_cycles=60_000):
+    """Environment with a fresh model after a reset of the block."""
+    from lntl_model import Engine
+
+    env = TopEnv(dut, Engine(), seed=seed)
+    await env.start(bound_cycles, stall_cycles)
+    return env
+
+
+def write_figures(name, figures, path="top_figures.json"):
+    """Merge a test's figures into the results file of the build folder."""
+    import json
+    from pathlib import Path
+
+    target = Path(path)
+    data = json.loads(target.read_text()) if target.exists() else {}
+    data[name] = figures
+    target.write_text(json.dumps(data, indent=2, sort_keys=True) + "\n")

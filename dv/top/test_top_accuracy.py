@@ -1,0 +1,123 @@
+"""Mask accuracy against the float32 model and recovery after single uncorrectable errors."""
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles
+
+import stimulus
+from accuracy import MAX_TARGET_DB, RMS_TARGET_DB, FloatReference, frame_error, mask_db, set_error
+from ram_access import kv_line_of, slot_words, word_bit
+from top_env import start_env, write_figures
+
+FRAME_CYCLES = 13_000
+LOAD_CYCLES = 40_000
+FADE_FRAMES = 7  # network frames after a load whose masks are still limited by the fade-in
+RECOVERY_FRAMES = 128
+INJECT_AT = 24
+AFTER = RECOVERY_FRAMES + 8
+
+
+@cocotb.test()
+async def accuracy(dut):
+    """Tone-and-noise set b with weights b: RMS and largest band error against float32."""
+    frames = stimulus.features("tones_b")
+    image = stimulus.weights_image("b")
+    env = await start_env(dut, bound_cycles=LOAD_CYCLES + (len(frames) + 4) * FRAME_CYCLES)
+    reference = FloatReference(image)
+    await env.load(image, expect_ok=True)
+    errors = []
+
+    def measure(mask, prediction):
+        index = mask.index
+        reference_db = reference.frame(prediction_seq[index], frames[index])
+        if index >= FADE_FRAMES:
+            errors.append(mask_db(mask) - reference_db)
+
+    prediction_seq = [(0x4000 + index) & 0xFFFF for index in range(len(frames))]
+    env.board.listeners.append(measure)
+    for index, feat in enumerate(frames):
+        env.send_frame(prediction_seq[index], feat)
+    await env.wait_idle()
+    env.check()
+    rms, worst = set_error(errors)
+    figures = {"set": "tones_b", "frames": len(errors), "rms_db": round(rms, 4), "max_db": round(worst, 4),
+               "rms_target_db": RMS_TARGET_DB, "max_target_db": MAX_TARGET_DB}
+    env.log.info("accuracy: %s", figures)
+    write_figures("accuracy", figures)
+    assert rms <= RMS_TARGET_DB and worst <= MAX_TARGET_DB, f"mask error {rms:.3f} dB RMS, {worst:.3f} dB max"
+
+
+async def recovery_run(dut, name, inject):
+    """Run tones_a with weights a, inject one error before frame INJECT_AT, and measure every frame."""
+    frames = stimulus.features("tones_a")[: INJECT_AT + AFTER]
+    image = stimulus.weights_image("a")
+    env = await start_env(dut, bound_cycles=2 * LOAD_CYCLES + (len(frames) + 8) * FRAME_CYCLES)
+    reference = FloatReference(image)
+    await env.write("IRQ_ENABLE", env.field("IRQ", "BYPASS"))
+    await env.load(image, expect_ok=True)
+    per_frame = []
+    first_seq = 0x5000
+    reloads = 0
+    for index, feat in enumerate(frames):
+        seq = first_seq + index
+        if index == INJECT_AT:
+            await env.wait_frame_quiet()
+            await inject(env)
+        env.send_frame(seq, feat)
+        await env.wait_idle()
+        mask = env.board.history[-1][0]
+        per_frame.append(frame_error(mask, reference.frame(seq, feat)))
+        if int(dut.irq_o.value):
+            # the host reloads on the interrupt; frames come every 2 ms, so the reload ends before the next
+            await env.write("IRQ_STATUS", env.field("IRQ", "BYPASS"))
+            await env.wait_frame_quiet()
+            await env.load(image, expect_ok=True)
+            reloads += 1
+    env.check()
+
+    bad = [index for index, (rms, worst) in enumerate(per_frame)
+           if index >= FADE_FRAMES and (rms > RMS_TARGET_DB or worst > MAX_TARGET_DB)]
+    before = [index for index in bad if index < INJECT_AT]
+    last_bad = max(bad) if bad else None
+    frames_to_return = 0 if last_bad is None or last_bad < INJECT_AT else last_bad - INJECT_AT + 1
+    rms_after, worst_after = set_error([np.array([p[0]]) for p in per_frame[INJECT_AT + RECOVERY_FRAMES:]])
+    figures = {"injected_at_frame": INJECT_AT, "frames_after": AFTER, "frames_to_return": frames_to_return,
+               "target_frames": RECOVERY_FRAMES, "reloads": reloads, "frames_out_of_target_before": len(before),
+               "worst_frame_rms_after_return_db": round(rms_after, 4)}
+    env.log.info("recovery %s: %s", name, figures)
+    write_figures(f"recovery_{name}", figures)
+    assert not before, f"frames {before} out of target before the error"
+    assert frames_to_return <= RECOVERY_FRAMES, f"{frames_to_return} frames to return, target {RECOVERY_FRAMES}"
+    return env
+
+
+@cocotb.test()
+async def recovery_kv(dut):
+    """A double-bit error in a closed K page of layer 0 costs one slot until it ages out."""
+
+    async def inject(env):
+        entry = env.board.engine.kv.tables[0].closed[0]
+        slot = [s for s in range(16) if entry.mask >> s & 1][2]
+        line = kv_line_of(1, slot)
+        word = slot_words(slot)[0]
+        positions = [word_bit(word, 3), word_bit(word, 30)]
+        env.ram.flip_kv("k", entry.page, line, positions)
+        for candidate in env.board.candidates:
+            candidate.inject_kv("k", entry.page, line, positions, [])
+
+    await recovery_run(dut, "kv", inject)
+
+
+@cocotb.test()
+async def recovery_weight(dut):
+    """A double-bit error in a weight line aborts a frame; the host reloads on the interrupt."""
+    line = 128 + 1 * 1028 + 516 + 9  # a row of W1 in layer 1
+
+    async def inject(env):
+        positions = [word_bit(2, 11), word_bit(2, 50)]
+        env.ram.flip_weight(line, positions)
+        for candidate in env.board.candidates:
+            candidate.inject_weight(line, positions, [])
+        await ClockCycles(env.clock_reset.clk, 1)
+
+    await recovery_run(dut, "weight", inject)

@@ -1,0 +1,3 @@
+-F ../../rtl/lntl_attn.f
+-F ../sim/macros.f
+-F ../checkers/checkers.f
