@@ -70,22 +70,32 @@ module lntl_wmem_chk
   localparam logic [12:0] PageBytes = 13'h1000;
 
   // RESET
+  logic out_of_reset;
+
+  always_ff @(posedge clk_i) begin
+    out_of_reset <= rst_ni;
+  end
+
   a_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !arvalid && !rready);
 
   a_rready_out_of_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> rready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_of_reset |-> rready);
 
   // AR CHANNEL
+  logic [43:0] ar_payload;
+  logic [43:0] ar_payload_before;
+  logic ar_held;
+
+  assign ar_payload = {araddr, arlen, arid};
+
+  always_ff @(posedge clk_i) begin
+    ar_held <= rst_ni && arvalid && !arready;
+    ar_payload_before <= ar_payload;
+  end
+
   a_ar_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      arvalid && !arready |=> arvalid && $stable(
-      araddr
-  ) && $stable(
-      arlen
-  ) && $stable(
-      arid
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_held |-> arvalid && ar_payload == ar_payload_before);
 
   a_ar_fixed_fields :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -104,36 +114,43 @@ module lntl_wmem_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding <= 3'(MaxBursts));
 
   // SLICE HANDSHAKES
+  logic [SliceW+1:0] wgt_payload;
+  logic [SliceW+1:0] gain_payload;
+  logic [SliceW+1:0] wgt_payload_before;
+  logic [SliceW+1:0] gain_payload_before;
+  wcmd_t cmd_before;
+  err_rec_t log_rec_before;
+  logic wgt_held;
+  logic gain_held;
+  logic cmd_held;
+  logic log_held;
+
+  assign wgt_payload  = {wgt_data, wgt_last, wgt_fin};
+  assign gain_payload = {gain_data, gain_last, gain_fin};
+
+  // an abort may withdraw a pending slice or command
+  always_ff @(posedge clk_i) begin
+    wgt_held <= rst_ni && wgt_valid && !wgt_ready && !abort;
+    gain_held <= rst_ni && gain_valid && !gain_ready && !abort;
+    cmd_held <= rst_ni && cmd_valid && !cmd_ready && !abort;
+    log_held <= rst_ni && log_valid && !log_ready;
+    wgt_payload_before <= wgt_payload;
+    gain_payload_before <= gain_payload;
+    cmd_before <= cmd;
+    log_rec_before <= log_rec;
+  end
+
   a_wgt_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wgt_valid && !wgt_ready && !abort |=>
-      wgt_valid && $stable(
-      wgt_data
-  ) && $stable(
-      wgt_last
-  ) && $stable(
-      wgt_fin
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wgt_held |-> wgt_valid && wgt_payload == wgt_payload_before);
 
   a_gain_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      gain_valid && !gain_ready && !abort |=>
-      gain_valid && $stable(
-      gain_data
-  ) && $stable(
-      gain_last
-  ) && $stable(
-      gain_fin
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gain_held |-> gain_valid && gain_payload == gain_payload_before);
 
   a_one_destination :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(wgt_valid && gain_valid));
 
   a_cmd_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_valid && !cmd_ready && !abort |=> abort || (cmd_valid && $stable(
-      cmd
-  )));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_held && !abort |-> cmd_valid && cmd == cmd_before);
 
   a_no_stream_without_weights :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -189,10 +206,7 @@ module lntl_wmem_chk
 
   // EVENT LOG
   a_log_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      log_valid && !log_ready |=> log_valid && $stable(
-      log_rec
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) log_held |-> log_valid && log_rec == log_rec_before);
 
   // COVER
   c_back_to_back_commands :
