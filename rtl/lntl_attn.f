@@ -30,6 +30,11 @@ lntl_smax.sv
 lntl_post_norm.sv
 lntl_post_mask.sv
 lntl_post.sv
+lntl_kv_table.sv
+lntl_kv_pass.sv
+lntl_kv_fill.sv
+lntl_kv_repair.sv
+lntl_kv_event.sv
 lntl_kvpage.sv
 lntl_fifo.sv
 lntl_crc32.sv
