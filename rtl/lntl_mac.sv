@@ -16,9 +16,8 @@ module lntl_mac
 );
 
   localparam int unsigned MagW = 24;  // a product is below 2^24 with 16 fraction bits
-  localparam int unsigned BeatW = 30;  // sixteen products and their sign fix
   localparam int unsigned FixW = 5;
-  localparam int unsigned QueueDepth = 12;
+  localparam int unsigned QueueDepth = 16;
   localparam int unsigned CreditW = $clog2(QueueDepth + 1);
   localparam int unsigned MetaW = $bits(kv_meta_t);
   localparam int unsigned ResultW = AccW + CodeW + MetaW + 1;
@@ -146,9 +145,9 @@ module lntl_mac
 
   // STAGE 2: TABLE AND SHIFT
   beat_t s2_q;
-  logic [BeatW-1:0] term[Lanes];
+  logic [AccW-1:0] term[Lanes];
   logic [Lanes-1:0] negative;
-  logic [BeatW-1:0] term_q[Lanes];
+  logic [AccW-1:0] term_q[Lanes];
   logic [FixW-1:0] fix_q;
 
   // Negative products enter as ones' complement, and the count of them is added in the tree.
@@ -167,7 +166,7 @@ module lntl_mac
     );
 
     assign negative[lane] = sign && !zero;
-    assign term[lane] = negative[lane] ? ~BeatW'(mag) : BeatW'(mag);
+    assign term[lane] = negative[lane] ? ~AccW'(mag) : AccW'(mag);
   end
 
   always_ff @(posedge clk_i) begin
@@ -179,22 +178,22 @@ module lntl_mac
 
   // STAGE 3: COMPRESSOR TREE
   beat_t s3_q;
-  logic [BeatW-1:0] tree_in[Lanes+1];
-  logic [BeatW-1:0] tree_sum;
-  logic [BeatW-1:0] tree_carry;
-  logic [BeatW-1:0] tree_sum_q;
-  logic [BeatW-1:0] tree_carry_q;
+  logic [AccW-1:0] tree_in[Lanes+1];
+  logic [AccW-1:0] tree_sum;
+  logic [AccW-1:0] tree_carry;
+  logic [AccW-1:0] tree_sum_q;
+  logic [AccW-1:0] tree_carry_q;
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       tree_in[lane] = term_q[lane];
     end
-    tree_in[Lanes] = BeatW'(fix_q);
+    tree_in[Lanes] = AccW'(fix_q);
   end
 
   lntl_csa_tree #(
       .Inputs(Lanes + 1),
-      .Width (BeatW)
+      .Width (AccW)
   ) u_tree (
       .operand_i(tree_in),
       .sum_o    (tree_sum),
@@ -208,29 +207,49 @@ module lntl_mac
     end
   end
 
-  // STAGE 4: FINAL ADD
+  // STAGE 4: CARRY-SAVE ACCUMULATE
+  // The running sum stays in carry-save form, so the loop holds no carry-propagate add.
   beat_t s4_q;
-  logic signed [BeatW-1:0] beat_sum_q;
+  logic [AccW-1:0] save_in[4];
+  logic [AccW-1:0] save_sum;
+  logic [AccW-1:0] save_carry;
+  logic [AccW-1:0] save_sum_q;
+  logic [AccW-1:0] save_carry_q;
+
+  always_comb begin
+    save_in[0] = s3_q.first ? '0 : save_sum_q;
+    save_in[1] = s3_q.first ? '0 : save_carry_q;
+    save_in[2] = tree_sum_q;
+    save_in[3] = tree_carry_q;
+  end
+
+  lntl_csa_tree #(
+      .Inputs(4),
+      .Width (AccW)
+  ) u_save (
+      .operand_i(save_in),
+      .sum_o    (save_sum),
+      .carry_o  (save_carry)
+  );
 
   always_ff @(posedge clk_i) begin
     if (s3_q.valid) begin
-      beat_sum_q <= tree_sum_q + tree_carry_q;
+      save_sum_q   <= save_sum;
+      save_carry_q <= save_carry;
     end
   end
 
-  // STAGE 5: ACCUMULATE
+  // STAGE 5: FINAL ADD
   acc_t  acc_q;
-  acc_t  acc_base;
   logic  result_q;
   side_t result_side_q;
   tag_t  result_tag;
 
-  assign acc_base   = s4_q.first ? '0 : acc_q;
   assign result_tag = '{sum: acc_q, side: result_side_q};
 
   always_ff @(posedge clk_i) begin
-    if (s4_q.valid) begin
-      acc_q <= acc_base + AccW'(beat_sum_q);
+    if (s4_q.valid && s4_q.last) begin
+      acc_q <= save_sum_q + save_carry_q;
       result_side_q <= '{mode: s4_q.mode, fin: s4_q.fin, meta: s4_q.meta};
     end
   end
@@ -345,7 +364,7 @@ module lntl_mac
   // UNUSED TAGS
   logic unused_tags;
 
-  assign unused_tags = ^{wgt.last, wgt.fin};
+  assign unused_tags = ^{wgt.last, wgt.fin, s4_q.first};
 
   // IDLE
   assign abort.idle = !cmd_live_q && !s1_q.valid && !s2_q.valid && !s3_q.valid && !s4_q.valid

@@ -2,8 +2,8 @@
 module lntl_mac_chk
   import lntl_pkg::*;
 #(
-    parameter int unsigned QueueDepth = 12,
-    parameter int unsigned CreditW = 4
+    parameter int unsigned QueueDepth = 16,
+    parameter int unsigned CreditW = 5
 ) (
     input logic clk_i,
     input logic rst_ni,
