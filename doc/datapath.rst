@@ -1,0 +1,154 @@
+Datapath
+========
+
+The datapath is two units. ``lntl_mac`` computes LNS8 dot products, one
+16-byte operand pair a cycle, for the projections and for the attention
+scores. ``lntl_smax`` turns the scores of one head into softmax weights,
+accumulates the weighted values and divides. Both units share a two-stage
+linear-to-LNS8 converter (``lntl_lns8_log``), the lane table lookup
+(``lntl_lns8_lin``) and a flop result queue (``lntl_res_fifo``).
+
+MAC
+---
+
+Commands run in order. A projection command takes an operand pair whenever
+the weight and activation slices are both valid, and a dot product ends at
+``act.last``. The command ends after the beat with ``act.fin``. A score
+command multiplies the head's 16-byte slice of ``q_vec_i`` with every key
+half-line, and each key beat is a whole dot product. It ends with the beat
+whose ``meta.pass_last`` is set. A new command is taken in the cycle the
+previous one ends, so dot products of any length follow each other without
+a bubble.
+
+The pipeline never stalls. Every result port has its own queue, and a beat
+that closes a dot product is taken only when a credit for its result is
+free. Earlier beats of a dot product need no credit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1, exponent add
+     - ``mul`` on 16 lanes: exponents add, signs xor, saturation, zero absorbs
+   * - 2, table and shift
+     - 2^(f/8) from ``EXP_TABLE`` and a shift by the integer part. A negative
+       product leaves as its ones' complement, and the count of negative
+       lanes goes along as a 17th operand
+   * - 3, compressor tree
+     - 17 operands reduced to a sum and a carry word by full adders
+   * - 4, carry-save accumulate
+     - the running sum is kept as a sum and carry pair and a 4:2 compressor
+       adds the beat into it, so the accumulation loop has no carry chain
+   * - 5, final add
+     - one 32-bit add of the pair when the beat closes a dot product
+   * - converter 1
+     - sign and magnitude of the 32-bit sum
+   * - converter 2
+     - leading one, the 16 bits below it against ``ROUND_TABLE``, saturation
+
+All words are 32 bits wide from stage 2 on, so the modular sums are exact
+for any dot product that fits the accumulator. No stage holds more than one
+32-bit carry-propagate add.
+
+The result is pushed into the queue of its port. A projection result carries
+``meta = 0`` and ``fin`` from the closing activation beat. A score carries the
+key's tag and ``fin = meta.pass_last``. ``active_o`` is high in exactly the
+cycles in which an operand pair enters stage 1.
+
+Softmax
+-------
+
+Scores arrive page block by page block. ``meta.block_last`` closes a block,
+and ``meta.pass_last`` closes the block and the head. We accept a block's
+values only after all of its scores are in, because the weights need the
+block's maximum.
+
+Score side
+~~~~~~~~~~
+
+- Scores are written into a ring of 34 entries (two blocks of 17). Each
+  entry keeps the 32-bit score and the key's ``ok`` bit.
+- The cycle after a score is taken, its ceiling ``ceil_score`` enters the
+  block maximum, counting only entries with ``meta.ok``.
+- The cycle after the block's last score, the block maximum meets the
+  head's running maximum. The new maximum and the right shift for the sums
+  (the increase, clamped at 31) are written into a block record. The first
+  block of a head starts a new running maximum and has no shift.
+- Four block records are kept. A score that opens a block waits for a free
+  record, which bounds a run of one-entry blocks.
+
+Because the running maximum of the score side is stored per block, the
+scores of head h+1 can enter while the values of head h are still being
+summed.
+
+Value side
+~~~~~~~~~~
+
+A value half-line is taken when the record of its block is complete and the
+output queue has a free credit. Values follow the scores in the same order
+and with the same tags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1, weight
+     - p = ``weight_code(score, peak)``. The exponent is
+       (score - m 2^18 + 2^14) >> 15, computed as one 16-bit subtract on the
+       bits above 18 with the carry out of the low bits. An entry counts only
+       if the key and the value are ``ok``, otherwise p is the zero code
+   * - 2, weighted values
+     - ``mul(p, v[j])`` on 16 lanes
+   * - 3, table and shift
+     - ``lin`` of the 16 products and of p
+   * - 4, rescale and accumulate
+     - at the first value of a block, N[j] and D are shifted right
+       (arithmetic) by the block's shift, or cleared if the block opens a
+       head, then the new terms are added
+   * - converter 1 and 2
+     - the wide, unsaturated exponents of N[j] and D, 17 converters in
+       parallel
+   * - divide
+     - exponent subtraction and saturation, then the 16 bytes and the head go
+       to the output queue
+
+Latencies
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - MAC operand pair taken to its result valid at ``proj`` or ``score``
+     - 8
+   * - last score of a block taken to the first value of the block taken
+     - 3
+   * - value with ``pass_last`` taken to ``ovec.valid``
+     - 7
+
+The MAC queues hold 16 results, so one score a cycle is sustained while the
+consumer keeps ``ready`` high. The softmax output queue holds four heads.
+
+Note that the V stream must be able to run behind the K stream. The values of
+a block can only be taken about 11 cycles after the block's last key beat
+entered the MAC, and the score ring lets the K stream run up to two blocks
+ahead of the values.
+
+Abort
+-----
+
+An abort pulse clears the command, every stage valid, the credits, the
+queues, the score ring, the block records and the running maxima. Neither
+unit takes a transfer in the abort cycle, and both report ``idle`` in the
+cycle after the pulse. ``idle`` is low while a command is open, a beat or a
+result is in flight, or a score waits for its value.
+
+Reset
+-----
+
+Control state has a synchronous reset. Data registers have none and are
+written before they are read. No ready and no valid is high while
+``rst_ni`` is low.
