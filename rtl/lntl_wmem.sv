@@ -39,6 +39,7 @@ module lntl_wmem
   logic read_valid;
   logic read_stream;
   wgt_line_t read_line;
+  logic [WgtBanks-1:0] read_banks;
 
   // LOADER
   logic load_busy;
@@ -228,12 +229,15 @@ module lntl_wmem
   end
 
   // BANKS
+  logic [WgtBanks-1:0] bank_req;
   logic [EccLineW-1:0] bank_rdata[WgtBanks];
 
   for (genvar b = 0; b < WgtBanks; b++) begin : g_bank
+    assign bank_req[b] = access_valid && (access_line[WgtLineW-1:BankAddrW] == BankW'(b));
+
     lntl_ram_line u_ram (
         .clk_i  (clk_i),
-        .req_i  (access_valid && (access_line[WgtLineW-1:BankAddrW] == BankW'(b))),
+        .req_i  (bank_req[b]),
         .we_i   (access_write),
         .addr_i (access_line[BankAddrW-1:0]),
         .wdata_i({access_check, access_data}),
@@ -247,17 +251,25 @@ module lntl_wmem
       read_valid  <= 1'b0;
       read_stream <= 1'b0;
       read_line   <= '0;
+      read_banks  <= '0;
     end else begin
       read_valid  <= access_valid && !access_write;
       read_stream <= access_is_stream;
       read_line   <= access_line;
+      read_banks  <= access_write ? '0 : bank_req;
     end
   end
 
   // DECODE
+  // A line past the last bank reads as zero, which decodes clean.
   logic [EccLineW-1:0] read_ecc_line;
 
-  assign read_ecc_line = bank_rdata[read_line[WgtLineW-1:BankAddrW]];
+  always_comb begin
+    read_ecc_line = '0;
+    for (int b = 0; b < WgtBanks; b++) begin
+      read_ecc_line |= bank_rdata[b] & {EccLineW{read_banks[b]}};
+    end
+  end
 
   for (genvar w = 0; w < WordsPerLine; w++) begin : g_decode
     lntl_secded_dec u_dec (
