@@ -252,6 +252,7 @@ module lntl_smax
   logic block_first_q;  // the next value opens a block
   record_t record;
   acc_t entry_score;
+  logic entry_ok;
   logic counted;
   logic [ScoreShift:0] low;
   logic signed [PeakW:0] high;
@@ -280,8 +281,19 @@ module lntl_smax
 
   // WEIGHT CODE
   // The exponent (score - m 2^18 + 2^14) >> 15 splits at bit 18, where m 2^18 has no low bits.
-  assign entry_score = entry_score_q[value_read_q];
-  assign counted = entry_ok_q[value_read_q] && value.meta.ok && record.peak_valid;
+  // The ring is not a power of two, so it is read through a select that cannot run past its end.
+  always_comb begin
+    entry_score = '0;
+    entry_ok = 1'b0;
+    for (int index = 0; index < Entries; index++) begin
+      if (value_read_q == EntryW'(index)) begin
+        entry_score = entry_score_q[index];
+        entry_ok = entry_ok_q[index];
+      end
+    end
+  end
+
+  assign counted = entry_ok && value.meta.ok && record.peak_valid;
   assign low = (ScoreShift + 1)'(entry_score[ScoreShift-1:0]) + (ScoreShift + 1)'(1 << 14);
   assign high = (PeakW + 1)'($signed(
       entry_score[AccW-1:ScoreShift]
