@@ -280,7 +280,6 @@ module lntl_smax
   end
 
   // WEIGHT CODE
-  // The exponent (score - m 2^18 + 2^14) >> 15 splits at bit 18, where m 2^18 has no low bits.
   // The ring is not a power of two, so it is read through a select that cannot run past its end.
   always_comb begin
     entry_score = '0;
@@ -294,6 +293,8 @@ module lntl_smax
   end
 
   assign counted = entry_ok && value.meta.ok && record.peak_valid;
+
+  // The exponent (score - m 2^18 + 2^14) >> 15 splits at bit 18, where m 2^18 has no low bits.
   assign low = (ScoreShift + 1)'(entry_score[ScoreShift-1:0]) + (ScoreShift + 1)'(1 << 14);
   assign high = (PeakW + 1)'($signed(
       entry_score[AccW-1:ScoreShift]
