@@ -80,7 +80,6 @@ module lntl_wmem_loader
   logic ar_valid;
   logic [31:0] ar_addr;
   logic [7:0] ar_len;
-  logic accept;
 
   logic beat_valid;
   logic beat_ours;
@@ -94,16 +93,17 @@ module lntl_wmem_loader
 
   // the load address is line aligned, its low bits are ignored
   logic unused_base;
-  assign unused_base = ^base_i[LineAlignW-1:0];
+  assign unused_base  = ^base_i[LineAlignW-1:0];
 
   // R BEAT REGISTER
-  // The loader never stalls R: line writes have the store to themselves while a load runs.
+  // RREADY is low only in reset. Line writes have the store to themselves while a load runs, so
+  // the loader never stalls R.
+  assign m_axi_rready = rst_ni;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      accept     <= 1'b0;
       beat_valid <= 1'b0;
     end else begin
-      accept     <= 1'b1;
       beat_valid <= m_axi_rvalid && m_axi_rready;
     end
   end
@@ -116,8 +116,6 @@ module lntl_wmem_loader
       beat_last  <= m_axi_rlast;
     end
   end
-
-  assign m_axi_rready = rst_ni && accept;
 
   // BEAT CLASSES
   logic beat_expected;

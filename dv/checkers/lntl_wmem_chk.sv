@@ -70,17 +70,11 @@ module lntl_wmem_chk
   localparam logic [12:0] PageBytes = 13'h1000;
 
   // RESET
-  logic out_of_reset;
-
-  always_ff @(posedge clk_i) begin
-    out_of_reset <= rst_ni;
-  end
-
   a_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !arvalid && !rready);
 
   a_rready_out_of_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_of_reset |-> rready);
+  assert property (@(posedge clk_i) rst_ni |-> rready);
 
   // AR CHANNEL
   logic [43:0] ar_payload;
