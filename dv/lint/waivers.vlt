@@ -1,6 +1,11 @@
 `verilator_config
 
-// Package constants serve several units; a build of one unit leaves some unused.
-lint_off -rule UNUSEDPARAM -file "*/rtl/lntl_pkg.sv"
-lint_off -rule UNUSEDPARAM -file "*/rtl/lntl_tab_pkg.sv"
+// Package constants serve several units; no single build uses all of them.
+lint_off -rule UNUSEDPARAM -file "*lntl_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*lntl_tab_pkg.sv"
 
+// 'abort' only collides with a C++ library name inside Verilator's own output.
+lint_off -rule SYMRSVDWORD -file "*lntl_abort_if.sv"
+
+// The LNS8 helpers take a whole byte and some read only its exponent field.
+lint_off -rule UNUSEDSIGNAL -file "*lntl_pkg.sv" -match "*function variable*"
