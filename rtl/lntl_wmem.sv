@@ -312,11 +312,11 @@ module lntl_wmem
   assign stream_ce = stream_take && any_corrected;
   assign stream_ue = stream_take && any_uncorrectable;
 
-  // A write-back re-read does not count its corrected word again, the stream already did.
+  // A write-back re-read does not count its corrected word, because the stream already did.
   assign scrub_ce = maint_resp && scrub_op && any_corrected;
   assign scrub_ue = maint_resp && any_uncorrectable;
 
-  // A line with an uncorrectable word is not queued, its re-read would fail the same way.
+  // A line with an uncorrectable word is not queued, because its re-read would fail too.
   assign wb_push = stream_ce && !any_uncorrectable && !load_busy && !ctl.load_start;
 
   // EVENTS

@@ -91,7 +91,7 @@ module lntl_wmem_loader
   logic [31:0] crc;
   logic init;
 
-  // the load address is line aligned, its low bits are ignored
+  // low address bits ignored
   logic unused_base;
   assign unused_base  = ^base_i[LineAlignW-1:0];
 
