@@ -44,8 +44,13 @@ module lntl_csr_chk
 );
 
   logic [4:0] count_next;
+  logic past_valid_q;  // the previous cycle was out of reset
 
   assign count_next = log_count + 5'(push) - 5'(pop);
+
+  always_ff @(posedge clk_i) begin
+    past_valid_q <= rst_ni;
+  end
 
   // RESET
   a_no_ready_in_reset :
@@ -106,18 +111,28 @@ module lntl_csr_chk
   else $error("flush request longer than one cycle");
 
   // COUNTERS
+  // Previous values are kept in flops because Verilator 5.052 mixed up $past
+  // and $stable of different generate blocks.
   for (genvar k = 0; k < Events; k++) begin : g_count
     logic [31:0] value;
+    logic [31:0] value_q;
     logic cleared;
+    logic cleared_q;
     assign value   = count[k];
     assign cleared = count_write && paddr[5:2] == 4'(k);
+
+    always_ff @(posedge clk_i) begin
+      value_q   <= value;
+      cleared_q <= cleared;
+    end
 
     a_saturate :
     assert property (@(posedge clk_i) disable iff (!rst_ni) value == '1 && !cleared |=> value == '1)
     else $error("counter %0d left saturation", k);
 
     a_no_wrap :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !cleared |=> value >= $past(value))
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        past_valid_q && !cleared_q |-> value >= value_q)
     else $error("counter %0d decreased without a write", k);
   end
 
@@ -144,13 +159,18 @@ module lntl_csr_chk
 
   for (genvar u = 0; u < Units; u++) begin : g_unit
     err_rec_t record;
+    err_rec_t record_q;
+    logic waiting_q;
     assign record = log_rec[u];
+
+    always_ff @(posedge clk_i) begin
+      record_q  <= record;
+      waiting_q <= log_req[u] && !log_grant[u];
+    end
 
     a_unit_holds :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        log_req[u] && !log_grant[u] |=> log_req[u] && $stable(
-        record
-    ))
+        past_valid_q && waiting_q |-> log_req[u] && record == record_q)
     else $error("unit %0d dropped or changed a waiting record", u);
   end
 
