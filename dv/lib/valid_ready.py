@@ -78,6 +78,12 @@ class Source(Clocked):
         self.current = None
         self.valid.value = 0
 
+    def offer_now(self):
+        """Drives the next beat in this cycle, ahead of the next clock edge and the throttle."""
+        if self.current is None and self.queue and self.enabled:
+            self.current = self.queue.popleft()
+        self._drive()
+
     def _drive(self):
         if self.current is None and self.queue and self.enabled and self.throttle.go():
             self.current = self.queue.popleft()

@@ -502,6 +502,8 @@ async def reset_trials(bench, offer_in_reset):
         else:
             bench.proj_command(4, 8)
             bench.score_command(rng.randint(0, 3), 20)
+        for unit in (bench.cmd, bench.wgt, bench.act, bench.key):
+            unit.offer_now()
         if offer_in_reset:
             for _ in range(rng.randint(2, 6)):
                 await RisingEdge(bench.clk)

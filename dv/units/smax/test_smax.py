@@ -421,6 +421,8 @@ async def reset_trials(bench, offer_in_reset):
             dut.rst_ni.value = 1
         for head in range(2):
             bench.head_pass(head, page_blocks(rng))
+        for unit in (bench.score, bench.value):
+            unit.offer_now()
         if offer_in_reset:
             for _ in range(rng.randint(2, 6)):
                 await RisingEdge(bench.clk)

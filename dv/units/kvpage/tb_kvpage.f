@@ -1,0 +1,3 @@
+-F ../../../rtl/lntl_kvpage.f
+-F ../../sim/macros.f
+tb_kvpage.sv
