@@ -1,2 +1,3 @@
 -F ../../../rtl/lntl_mac.f
+-F ../../checkers/checkers.f
 tb_mac.sv

@@ -1,2 +1,3 @@
 -F ../../../rtl/lntl_smax.f
+-F ../../checkers/checkers.f
 tb_smax.sv
