@@ -67,6 +67,34 @@ module lntl_csr
   localparam int unsigned LogDepth = 16;
   localparam int unsigned LogCountW = $clog2(LogDepth) + 1;
 
+  // REGISTER LAYOUTS
+  typedef struct packed {
+    logic [25:0] reserved;
+    logic load_pending;
+    logic frame_busy;
+    logic bypass;
+    logic load_failed;
+    logic load_busy;
+    logic weights_valid;
+  } status_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [5:0] reserved_where;
+    logic [12:0] where;
+    logic [3:0] kind;
+    logic [1:0] reserved_word;
+    logic [1:0] word;
+    logic [1:0] reserved_layer;
+    logic [1:0] layer;
+  } log_data0_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [14:0] reserved;
+    seq_t seq;
+  } log_data1_t;
+
   // APB
   logic capture;
   logic captured_q;
@@ -105,7 +133,9 @@ module lntl_csr
   logic flush_req_q;
   logic load_pending_q;
   logic load_failed_q;
-  logic [31:0] status;
+  status_t status;
+  log_data0_t log_data0;
+  log_data1_t log_data1;
 
   // INTERRUPT
   logic [IrqW-1:0] irq_status_q;
@@ -195,21 +225,8 @@ module lntl_csr
         end
         AddrFrameSeq: rdata_d[SeqW-1:0] = regs.frame_seq;
         AddrLogCount: rdata_d[LogCountW-1:0] = log_count;
-        AddrLogData0: begin
-          rdata_d[31]   = log_valid;
-          rdata_d[24:8] = {log_head.where, log_head.kind};
-          rdata_d[7:0]  = {2'b00, log_head.word, 2'b00, log_head.layer};
-          if (!log_valid) begin
-            rdata_d = '0;
-          end
-        end
-        AddrLogData1: begin
-          rdata_d[31] = log_valid;
-          rdata_d[SeqW-1:0] = log_head.seq;
-          if (!log_valid) begin
-            rdata_d = '0;
-          end
-        end
+        AddrLogData0: rdata_d = log_data0;
+        AddrLogData1: rdata_d = log_data1;
         AddrLogLost: begin
           writable = 1'b1;
           rdata_d  = log_lost;
@@ -337,12 +354,12 @@ module lntl_csr
 
   always_comb begin
     status = '0;
-    status[0] = regs.weights_valid;
-    status[1] = regs.load_busy;
-    status[2] = load_failed_q;
-    status[3] = regs.bypass;
-    status[4] = regs.frame_busy;
-    status[5] = load_pending_q || load_req_q;
+    status.weights_valid = regs.weights_valid;
+    status.load_busy = regs.load_busy;
+    status.load_failed = load_failed_q;
+    status.bypass = regs.bypass;
+    status.frame_busy = regs.frame_busy;
+    status.load_pending = load_pending_q || load_req_q;
   end
 
   // INTERRUPT
@@ -417,6 +434,21 @@ module lntl_csr
   end
 
   // LOG
+  // Both words read as zero while the log is empty.
+  always_comb begin
+    log_data0 = '0;
+    log_data1 = '0;
+    if (log_valid) begin
+      log_data0.valid = 1'b1;
+      log_data0.where = log_head.where;
+      log_data0.kind  = log_head.kind;
+      log_data0.word  = log_head.word;
+      log_data0.layer = log_head.layer;
+      log_data1.valid = 1'b1;
+      log_data1.seq   = log_head.seq;
+    end
+  end
+
   assign log_req = {ev_wmem.log_valid, ev_kv.log_valid, ev_seq.log_valid, ev_ingress.log_valid};
   assign log_rec[0] = ev_ingress.log_rec;
   assign log_rec[1] = ev_seq.log_rec;

@@ -302,8 +302,9 @@ module lntl_ingress
   assign events.inc = inc_q;
 
   // LOG RECORDS
-  // where: the gap for sequence records; for a bad frame the beats kept,
-  // bit 3 for a missing TLAST on the fourth beat and bit 4 for a TUSER change.
+  // A sequence record holds the gap in its location field. A bad-frame record
+  // holds the beats kept, with bit 3 for a missing TLAST on the fourth beat and
+  // bit 4 for a TUSER change.
   assign seq_new = start && (gap_small || gap_flush || gap_back);
   assign frame_new = close_short || close_long;
 
