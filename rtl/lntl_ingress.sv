@@ -100,10 +100,12 @@ module lntl_ingress
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
+      stage_user_q  <= '0;
       stage_last_q  <= 1'b0;
       stage_flush_q <= 1'b0;
     end else if (in_take) begin
       stage_valid_q <= 1'b1;
+      stage_user_q  <= s_axis_tuser;
       stage_last_q  <= s_axis_tlast;
       stage_flush_q <= flush_pending_q || regs.flush_req;
     end else if (stage_take) begin
@@ -114,7 +116,6 @@ module lntl_ingress
   always_ff @(posedge clk_i) begin
     if (in_take) begin
       stage_data_q <= s_axis_tdata;
-      stage_user_q <= s_axis_tuser;
     end
   end
 
@@ -348,11 +349,16 @@ module lntl_ingress
   end
 
   always_ff @(posedge clk_i) begin
-    if (seq_new && !seq_keep) begin
-      seq_rec_q <= seq_new_rec;
-    end
-    if (frame_new && !frame_keep) begin
-      frame_rec_q <= frame_new_rec;
+    if (!rst_ni) begin
+      seq_rec_q   <= '0;
+      frame_rec_q <= '0;
+    end else begin
+      if (seq_new && !seq_keep) begin
+        seq_rec_q <= seq_new_rec;
+      end
+      if (frame_new && !frame_keep) begin
+        frame_rec_q <= frame_new_rec;
+      end
     end
   end
 
