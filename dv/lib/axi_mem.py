@@ -161,14 +161,17 @@ class AxiReadMemory:
             if wait > 0:
                 self.rvalid.value = 0
                 await ClockCycles(self.clk, wait)
+            driven = [None, None, None]
             for rid, data, resp, last in beats:
                 if self.r_gap_probability > 0 and self.rng.random() < self.r_gap_probability:
                     self.rvalid.value = 0
                     await ClockCycles(self.clk, self.rng.randint(1, 4))
-                self.rid.value = rid
+                # write only what changes: every signal write costs a callback
+                for index, (signal, value) in enumerate(((self.rid, rid), (self.rresp, resp), (self.rlast, last))):
+                    if driven[index] != value:
+                        signal.value = value
+                        driven[index] = value
                 self.rdata.value = data
-                self.rresp.value = resp
-                self.rlast.value = last
                 self.rvalid.value = 1
                 await self._handshake()
                 self.beats_sent += 1
@@ -176,6 +179,7 @@ class AxiReadMemory:
                     self.error_beats_sent += 1
                 if kind == "stray":
                     self.stray_accepted += 1
+            self.rlast.value = 0
             if not self.queue:
                 self.rvalid.value = 0
 

@@ -172,6 +172,8 @@ class AxisSink:
     for the frame, and TVALID with stable payload while a beat is stalled.
     """
 
+    LONG_HOLD = 32
+
     def __init__(self, dut, clock_reset, prefix="m_axis_mask", seed=2):
         self.clock_reset = clock_reset
         self.clk = clock_reset.clk
@@ -232,11 +234,20 @@ class AxisSink:
 
     async def _run(self):
         while True:
+            if self.hold_cycles > self.LONG_HOLD:
+                # long holds wait on a timer rather than on every edge
+                cycles = self.hold_cycles
+                self.hold_cycles = 0
+                self.tready.value = 0
+                await self.clock_reset.wait(cycles)
+                self._sample(0)
+                continue
             ready = self._ready()
             self.tready.value = ready
             if (
                 ready
                 and self.hold_cycles == 0
+                and self.hold_after is None
                 and self.ready_probability >= 1.0
                 and self.stalled is None
             ):
@@ -244,28 +255,32 @@ class AxisSink:
                 if int(self.tvalid.value) == 0:
                     await RisingEdge(self.tvalid)
             await RisingEdge(self.clk)
-            if self.clock_reset.in_reset():
-                if int(self.tvalid.value):
-                    self.error("TVALID high in reset")
-                self.stalled = None
-                continue
-            valid = int(self.tvalid.value)
-            if self.stalled is not None:
-                if not valid:
-                    self.error("TVALID dropped while the beat was stalled")
-                else:
-                    now = (self.tdata.value.to_unsigned(), self.tuser.value.to_unsigned(), int(self.tlast.value))
-                    if now != self.stalled:
-                        self.error("payload changed while the beat was stalled")
-            if not valid:
-                self.stalled = None
-                continue
-            payload = (self.tdata.value.to_unsigned(), self.tuser.value.to_unsigned(), int(self.tlast.value))
-            if not ready:
-                self.stalled = payload
-                continue
+            self._sample(ready)
+
+    def _sample(self, ready):
+        """Check and take the beat at this rising edge (values are those before the edge)."""
+        if self.clock_reset.in_reset():
+            if int(self.tvalid.value):
+                self.error("TVALID high in reset")
             self.stalled = None
-            self._accept(*payload)
+            return
+        valid = int(self.tvalid.value)
+        payload = None
+        if valid:
+            payload = (self.tdata.value.to_unsigned(), self.tuser.value.to_unsigned(), int(self.tlast.value))
+        if self.stalled is not None:
+            if not valid:
+                self.error("TVALID dropped while the beat was stalled")
+            elif payload != self.stalled:
+                self.error("payload changed while the beat was stalled")
+        if not valid:
+            self.stalled = None
+            return
+        if not ready:
+            self.stalled = payload
+            return
+        self.stalled = None
+        self._accept(*payload)
 
     def _accept(self, data, user, last):
         self.beat_count += 1

@@ -1,25 +1,36 @@
 """Clock, reset and cycle bookkeeping for the top-level testbench."""
 
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 PERIOD_PS = 1876  # 533 MHz
 
 
 class ClockReset:
-    def __init__(self, dut, clock="clk_i", reset="rst_ni"):
+    """Drives the clock unless the testbench shell runs its own (`own_clock`)."""
+
+    def __init__(self, dut, clock="clk_i", reset="rst_ni", own_clock=False):
         self.dut = dut
         self.clk = getattr(dut, clock)
         self.rst_n = getattr(dut, reset)
-        self.clock = Clock(self.clk, PERIOD_PS, unit="ps")
-        self.started = False
+        self.clock = None if own_clock else Clock(self.clk, PERIOD_PS, unit="ps")
+        self.started = own_clock
         self.reset_listeners = []
+        self.rst_n.value = 0
 
     def start(self):
         if not self.started:
             self.clock.start(start_high=False)
             self.started = True
+
+    async def wait(self, cycles):
+        """About `cycles` rising edges; returns at a rising edge. Long waits use a timer, not every edge."""
+        if cycles <= 16:
+            await ClockCycles(self.clk, max(cycles, 1))
+            return
+        await Timer((cycles - 1) * PERIOD_PS, unit="ps")
+        await RisingEdge(self.clk)
 
     def cycle(self):
         """Rising edges since time zero, rounded down."""

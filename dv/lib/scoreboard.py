@@ -2,19 +2,85 @@
 
 import collections
 import copy
+import multiprocessing
+import os
+import pickle
+import sys
+import traceback
 
 
 class Prediction:
-    __slots__ = ("seq", "fallback", "data", "codes", "features", "mask", "variant")
+    __slots__ = ("seq", "fallback", "data", "codes", "net_codes", "window", "features", "mask", "variant")
 
     def __init__(self, out, features, variant):
         self.seq = out.seq & 0xFFFF
         self.fallback = int(bool(out.fallback))
         self.data = bytes(out.data)
         self.codes = list(out.codes)
+        self.net_codes = None if out.net_codes is None else list(out.net_codes)
+        self.window = out.window
         self.features = features
         self.variant = variant
         self.mask = None
+
+
+class _Out:
+    """Plain copy of a model mask that can cross a process boundary."""
+
+    def __init__(self, out):
+        self.seq = out.seq
+        self.fallback = out.fallback
+        self.data = bytes(out.data)
+        self.codes = list(out.codes)
+        self.net_codes = None if out.net_codes is None else list(out.net_codes)
+        self.window = out.window
+
+
+def _worker(conn, state):
+    engine = pickle.loads(state)
+    while True:
+        message = conn.recv()
+        try:
+            if message[0] == "frame":
+                _, seq, features, kwargs = message
+                conn.send(("out", _Out(engine.frame(seq, features, **kwargs))))
+            elif message[0] == "call":
+                _, method, args, kwargs = message
+                getattr(engine, method)(*args, **kwargs)
+            elif message[0] == "close":
+                conn.send(("engine", pickle.dumps(engine)))
+                return
+        except Exception:  # noqa: BLE001 - handed back to the test
+            conn.send(("error", traceback.format_exc()))
+            return
+
+
+class RemoteModel:
+    """A copy of the model in a second process, so that predictions are ready when masks arrive."""
+
+    def __init__(self, engine):
+        context = multiprocessing.get_context("spawn")
+        context.set_executable(os.environ.get("PYGPI_PYTHON_BIN", sys.executable))
+        self.conn, child = context.Pipe()
+        self.process = context.Process(target=_worker, args=(child, pickle.dumps(engine)), daemon=True)
+        self.process.start()
+        child.close()
+
+    def send(self, *message):
+        self.conn.send(message)
+
+    def receive(self, kind):
+        got, payload = self.conn.recv()
+        if got == "error":
+            raise RuntimeError(f"model process failed:\n{payload}")
+        assert got == kind, f"model process sent {got}, expected {kind}"
+        return payload
+
+    def close(self):
+        self.send("close")
+        engine = pickle.loads(self.receive("engine"))
+        self.process.join(timeout=30)
+        return engine
 
 
 def describe_difference(prediction, mask):
@@ -52,23 +118,48 @@ class MaskScoreboard:
         self.errors = []
         self.history = []  # (mask, prediction) in output order
         self.listeners = []
+        self.remote = None
 
     @property
     def engine(self):
+        assert self.remote is None, "the model runs in its own process; attach it first"
         return self.candidates[0]
+
+    # PARALLEL MODEL
+    def detach(self):
+        """Move the model to a second process for a stretch of frames without variants."""
+        self.settle()
+        assert self.outstanding() == 0 and len(self.candidates) == 1 and self.remote is None
+        self.remote = RemoteModel(self.candidates[0])
+
+    def attach(self):
+        """Take the model back once every frame sent to it has its mask."""
+        if self.remote is None:
+            return
+        assert self.outstanding() == 0, "attach with frames in flight"
+        self.candidates = [self.remote.close()]
+        self.remote = None
 
     def call(self, method, *args, **kwargs):
         """Apply a model method to every branch at this point of the frame order."""
+        if self.remote is not None:
+            self.remote.send("call", method, args, kwargs)
+            return
         self.pending.append(("call", method, args, kwargs))
 
     def frame(self, seq, features, variants=None, **kwargs):
         """Queue one input frame. kwargs go to Engine.frame; variants is a list of kwargs dicts."""
         options = variants if variants else [kwargs]
-        self.pending.append(("frame", seq & 0xFFFF, bytes(features), options))
+        if self.remote is not None:
+            assert len(options) == 1, "frame variants need the model in this process"
+            self.remote.send("frame", seq & 0xFFFF, bytes(features), options[0])
+            self.pending.append(("remote", seq & 0xFFFF, bytes(features), options))
+        else:
+            self.pending.append(("frame", seq & 0xFFFF, bytes(features), options))
         self.frames_queued += 1
 
     def outstanding(self):
-        return sum(1 for item in self.pending if item[0] == "frame")
+        return sum(1 for item in self.pending if item[0] != "call")
 
     def settle(self):
         """Apply the queued calls ahead of the next frame; returns the last call's result per branch."""
@@ -84,7 +175,15 @@ class MaskScoreboard:
         if not self.pending:
             self.error(f"mask {mask.index} (seq {mask.seq:#06x}) has no input frame")
             return
-        _, seq, features, options = self.pending.popleft()
+        kind, seq, features, options = self.pending.popleft()
+        if kind == "remote":
+            prediction = Prediction(self.remote.receive("out"), features, options[0])
+            if prediction.seq == mask.seq and prediction.fallback == mask.fallback and prediction.data == mask.data:
+                self.matched += 1
+            else:
+                self.error(f"mask {mask.index}: {describe_difference(prediction, mask)}")
+            self._record(mask, prediction)
+            return
         survivors = []
         predictions = []
         for candidate in self.candidates:
@@ -108,10 +207,13 @@ class MaskScoreboard:
             self.error(f"mask {mask.index}: {describe_difference(chosen, mask)}")
             # carry on with the first branch so that later frames are still checked
             self.candidates = [self.candidates[0]] if len(options) == 1 else [self._replay(options[0], seq, features)]
-        chosen.mask = mask
-        self.history.append((mask, chosen))
+        self._record(mask, chosen)
+
+    def _record(self, mask, prediction):
+        prediction.mask = mask
+        self.history.append((mask, prediction))
         for listener in self.listeners:
-            listener(mask, chosen)
+            listener(mask, prediction)
 
     def _replay(self, variant, seq, features):
         # the branch was copied for each variant; recompute the first one on the kept engine
@@ -121,6 +223,9 @@ class MaskScoreboard:
 
     def reset(self):
         """A reset of the block drops every frame in flight; the model restarts from its reset state."""
+        if self.remote is not None:
+            self.remote.process.kill()
+            self.remote = None
         self.pending.clear()
         self.candidates = [self.candidates[0]]
         self.candidates[0].reset()

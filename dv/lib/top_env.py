@@ -4,7 +4,7 @@ import logging
 import zlib
 
 import cocotb
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import Event, First, ReadOnly, RisingEdge
 
 from apb import ApbDriver
 from axi_mem import AxiReadMemory
@@ -25,25 +25,31 @@ MODEL_EVENTS = [
 
 
 class TopEnv:
+    """dut is the testbench shell (lntl_attn_tb, with the block as u_dut) or the block itself."""
+
     def __init__(self, dut, engine, seed=1, registers=None):
         self.dut = dut
         self.log = logging.getLogger(f"cocotb.{dut._name}.env")
-        self.clock_reset = ClockReset(dut)
+        shell = dut._name != "lntl_attn"
+        self.block = dut.u_dut if shell else dut
+        self.clock_reset = ClockReset(dut, own_clock=shell)
         self.source = AxisSource(dut, self.clock_reset, seed=seed)
         self.sink = AxisSink(dut, self.clock_reset, seed=seed + 1)
         self.memory = AxiReadMemory(dut, self.clock_reset, seed=seed + 2)
         self.apb = ApbDriver(dut, self.clock_reset)
-        self.ram = RamAccess(dut)
+        self.ram = RamAccess(self.block)
         self.regs = registers if registers is not None else RegisterMap()
         self.engine = engine
         self.board = MaskScoreboard(engine, self.log)
         self.sink.listeners.append(self.board.on_mask)
         self.sink.listeners.append(self._progress)
         self.watchdog = None
+        self.mask_event = Event()
 
     def _progress(self, _mask):
         if self.watchdog is not None:
             self.watchdog.progress()
+        self.mask_event.set()
 
     async def start(self, bound_cycles, stall_cycles=60_000):
         self.clock_reset.start()
@@ -133,7 +139,7 @@ class TopEnv:
                 seen_busy = True
             elif seen_busy:
                 break
-            await ClockCycles(self.clock_reset.clk, LOAD_POLL)
+            await self.clock_reset.wait(LOAD_POLL)
             waited += LOAD_POLL
         else:
             raise AssertionError(f"weight load did not end within {bound} cycles (busy seen: {seen_busy})")
@@ -192,10 +198,10 @@ class TopEnv:
         for _ in range(200):
             if not (await self.status()) & busy:
                 break
-            await ClockCycles(self.clock_reset.clk, 64)
+            await self.clock_reset.wait(64)
         else:
             raise AssertionError("STATUS.FRAME_BUSY stuck after the last mask")
-        await ClockCycles(self.clock_reset.clk, extra)
+        await self.clock_reset.wait(extra)
         self.board.settle()
 
     # FRAMES
@@ -210,10 +216,15 @@ class TopEnv:
         """Wait until every queued frame has its mask (or `count` masks have been seen)."""
         while True:
             if count is None and self.board.outstanding() == 0 and self.source.idle.is_set():
-                return
+                break
             if count is not None and self.board.masks_seen >= count:
-                return
-            await ClockCycles(self.clock_reset.clk, 64)
+                break
+            self.mask_event.clear()
+            if count is None and not self.source.idle.is_set():
+                await First(self.mask_event.wait(), self.source.idle.wait())
+            else:
+                await self.mask_event.wait()
+        await RisingEdge(self.clock_reset.clk)
 
     async def wait_idle(self):
         await self.source.idle.wait()
@@ -223,6 +234,8 @@ class TopEnv:
     def check(self):
         """Fail on every recorded protocol or scoreboard error."""
         problems = self.sink.errors + self.memory.errors
+        if self.board.remote is not None and self.board.outstanding() == 0:
+            self.board.attach()
         for text in problems[:10]:
             self.log.error(text)
         self.board.check_done()
@@ -230,8 +243,8 @@ class TopEnv:
         if self.watchdog is not None:
             self.watchdog.stop()
 
-    async def settle_cycles(self, cycles):
-        await ClockCycles(self.clock_reset.clk, cycles)
+    async def cycles(self, count):
+        await self.clock_reset.wait(count)
 
     async def first_rising(self, signal, limit):
         """Cycles until `signal` is high at a rising edge, or None after `limit` cycles."""

@@ -3,7 +3,7 @@
 import cocotb
 
 import stimulus
-from accuracy import MAX_TARGET_DB, RMS_TARGET_DB, FloatReference, frame_error, mask_db, set_error
+from mask_accuracy import MAX_TARGET_DB, RMS_TARGET_DB, FloatReference, frame_error, mask_db, set_error
 from axis import padded_features
 from top_env import start_env, write_figures
 
@@ -74,14 +74,18 @@ async def main(dut):
     reference = FloatReference(image)
     errors = []
 
+    sent = list(frames) + list(frames[:2])
+
     def measure(mask, prediction):
-        reference_db = reference.frame(mask.seq, frames[mask.index])
-        if mask.index >= FADE_FRAMES:
+        reference_db = reference.frame(mask.seq, sent[mask.index])
+        if FADE_FRAMES <= mask.index < len(frames):
             errors.append(mask_db(mask) - reference_db)
 
     env.board.listeners.append(measure)
+    env.board.detach()
 
-    first_seq = 0x10000 - 136  # the 16-bit sequence number wraps once the window is full
+    # the 16-bit sequence number wraps once the window is full, and the last frame sits in slot 15
+    first_seq = 0x10000 - 140
     measured = []
     for index, feat in enumerate(frames):
         seq = (first_seq + index) & 0xFFFF
@@ -89,6 +93,12 @@ async def main(dut):
             measured.append(await measure_frame(env, seq, feat))
         else:
             env.send_frame(seq, feat)
+
+    # a gap of 127 after slot 15 with a full window: the largest begin
+    seq = (first_seq + len(frames) + 127) & 0xFFFF
+    for feat in sent[len(frames):]:
+        env.send_frame(seq, feat)
+        seq += 1
     await env.wait_idle()
     env.check()
 
@@ -122,6 +132,7 @@ async def backpressure(dut):
     frames = stimulus.features("tones_b")[:24]
     env = await start_env(dut, bound_cycles=LOAD_CYCLES + 200_000 + len(frames) * FRAME_CYCLES, stall_cycles=120_000)
     await env.load(stimulus.weights_image("b"), expect_ok=True)
+    env.board.detach()
     env.source.gap_probability = 0.3
     env.sink.ready_probability = 0.5
     env.sink.hold_after_beats(3 * 4, 40_000)  # on a frame boundary
@@ -148,6 +159,7 @@ async def silent_and_short(dut):
         padded_features(frames[11], "cut", 3),
     ] + list(frames[12:])
     results = float_check(env, FloatReference(image), sent, checked={10, 11, 12})
+    env.board.detach()
     seq = 0x0300
     for feat in frames[:10]:
         env.send_frame(seq, feat)
@@ -177,6 +189,7 @@ async def stationary_tone(dut):
     image = stimulus.weights_image("b")
     await env.load(image, expect_ok=True)
     results = float_check(env, FloatReference(image), frames, checked=set(range(FADE_FRAMES, len(frames))))
+    env.board.detach()
     for index, feat in enumerate(frames):
         env.send_frame(0x0500 + index, feat)
     await env.wait_idle()

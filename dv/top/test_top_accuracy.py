@@ -2,10 +2,9 @@
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles
 
 import stimulus
-from accuracy import MAX_TARGET_DB, RMS_TARGET_DB, FloatReference, frame_error, mask_db, set_error
+from mask_accuracy import MAX_TARGET_DB, RMS_TARGET_DB, FloatReference, frame_error, mask_db, set_error
 from ram_access import kv_line_of, slot_words, word_bit
 from top_env import start_env, write_figures
 
@@ -35,6 +34,7 @@ async def accuracy(dut):
 
     prediction_seq = [(0x4000 + index) & 0xFFFF for index in range(len(frames))]
     env.board.listeners.append(measure)
+    env.board.detach()
     for index, feat in enumerate(frames):
         env.send_frame(prediction_seq[index], feat)
     await env.wait_idle()
@@ -55,26 +55,46 @@ async def recovery_run(dut, name, inject):
     reference = FloatReference(image)
     await env.write("IRQ_ENABLE", env.field("IRQ", "BYPASS"))
     await env.load(image, expect_ok=True)
-    per_frame = []
+    per_frame = {}
+
+    def measure(mask, prediction):
+        per_frame[mask.index] = frame_error(mask, reference.frame(mask.seq, frames[mask.index]))
+
+    env.board.listeners.append(measure)
     first_seq = 0x5000
     reloads = 0
-    for index, feat in enumerate(frames):
-        seq = first_seq + index
-        if index == INJECT_AT:
-            await env.wait_frame_quiet()
-            await inject(env)
-        env.send_frame(seq, feat)
+
+    # warm-up, streamed
+    env.board.detach()
+    for index in range(INJECT_AT):
+        env.send_frame(first_seq + index, frames[index])
+    await env.wait_frame_quiet()
+    env.board.attach()
+    await inject(env)
+
+    # frame by frame until the error has been handled
+    index = INJECT_AT
+    while index < INJECT_AT + 4:
+        env.send_frame(first_seq + index, frames[index])
+        index += 1
         await env.wait_idle()
-        mask = env.board.history[-1][0]
-        per_frame.append(frame_error(mask, reference.frame(seq, feat)))
         if int(dut.irq_o.value):
             # the host reloads on the interrupt; frames come every 2 ms, so the reload ends before the next
             await env.write("IRQ_STATUS", env.field("IRQ", "BYPASS"))
             await env.wait_frame_quiet()
             await env.load(image, expect_ok=True)
             reloads += 1
+
+    # the rest, streamed
+    await env.wait_frame_quiet()
+    env.board.detach()
+    for position in range(index, len(frames)):
+        env.send_frame(first_seq + position, frames[position])
+    await env.wait_frame_quiet()
     env.check()
 
+    assert sorted(per_frame) == list(range(len(frames))), "a frame has no measured mask"
+    per_frame = [per_frame[index] for index in range(len(frames))]
     bad = [index for index, (rms, worst) in enumerate(per_frame)
            if index >= FADE_FRAMES and (rms > RMS_TARGET_DB or worst > MAX_TARGET_DB)]
     before = [index for index in bad if index < INJECT_AT]
@@ -118,6 +138,7 @@ async def recovery_weight(dut):
         env.ram.flip_weight(line, positions)
         for candidate in env.board.candidates:
             candidate.inject_weight(line, positions, [])
-        await ClockCycles(env.clock_reset.clk, 1)
+        await env.cycles(1)
 
-    await recovery_run(dut, "weight", inject)
+    env = await recovery_run(dut, "weight", inject)
+    assert env is not None

@@ -1,7 +1,6 @@
 """Top-level error tests: ECC injection into the RAM models, loads that fail, deadlines, gaps and resets."""
 
 import cocotb
-from cocotb.triggers import ClockCycles
 
 import stimulus
 from ram_access import kv_line_of, slot_words, word_bit
@@ -13,12 +12,19 @@ LOAD_CYCLES = 40_000
 
 # HELPERS
 async def run_frames(env, frames, first_seq, **model_args):
-    """Send contiguous frames and wait for their masks; returns the next sequence number."""
+    """Send contiguous frames and wait for their masks; returns the next sequence number.
+
+    Longer runs hand the model to a second process so that it works while the simulator does."""
     seq = first_seq
+    parallel = len(frames) >= 8
+    if parallel:
+        env.board.detach()
     for feat in frames:
         env.send_frame(seq & 0xFFFF, feat, **model_args)
         seq += 1
     await env.wait_frame_quiet()
+    if parallel:
+        env.board.attach()
     return seq
 
 
@@ -247,7 +253,7 @@ async def weight_scrub_errors(dut):
         await env.set_scrub(True, interval=2)
         waited = 0
         while waited < limit:
-            await ClockCycles(env.clock_reset.clk, 2048)
+            await env.cycles(2048)
             waited += 2048
             if (await env.counters())[counter]:
                 break
@@ -304,10 +310,10 @@ async def load_reset_reload(dut):
     env = await start_env(dut, bound_cycles=3 * LOAD_CYCLES + 12 * FRAME_CYCLES)
     env.memory.latency = 20
     await env.start_load(image)
-    await ClockCycles(env.clock_reset.clk, 6000)
+    await env.cycles(6000)
     await env.reset_block()
     env.memory.send_stray(3)
-    await ClockCycles(env.clock_reset.clk, 50)
+    await env.cycles(50)
     stray = (await env.counters())["EvStrayR"]
     assert stray == 3, f"{stray} stray R beats counted, 3 sent"
     seq = await run_frames(env, frames[:2], 0x2200)  # weights invalid: fallback
@@ -381,6 +387,7 @@ async def sequence_gaps(dut):
     await env.load(stimulus.weights_image("b"), expect_ok=True)
     source = iter(frames * 2)
     seq = 0x3000
+    env.board.detach()
     for _ in range(20):
         env.send_frame(seq, next(source))
         seq += 1
@@ -393,6 +400,7 @@ async def sequence_gaps(dut):
             env.send_frame(seq & 0xFFFF, next(source))
             seq += 1
     await env.wait_frame_quiet()
+    env.board.attach()
     await expect_counters(env, ["EvSeqGap", "EvSeqFlush", "EvSeqBack"])
     env.check()
 
@@ -430,7 +438,7 @@ async def host_flush_buffered(dut):
         env.send_frame(seq, feat)
         seq += 1
     await env.source.idle.wait()
-    await ClockCycles(env.clock_reset.clk, 30_000)
+    await env.cycles(30_000)
     await env.host_flush()
     env.send_frame(seq - 30, frames[25], flush=True)
     await env.wait_frame_quiet()
@@ -454,9 +462,9 @@ async def reset_mid_traffic(dut):
         env.send_frame(seq, feat)
         seq += 1
     await env.wait_masks(count=env.board.masks_seen + 1)
-    await ClockCycles(env.clock_reset.clk, 11_000)
+    await env.cycles(11_000)
     await env.start_load(image)
-    await ClockCycles(env.clock_reset.clk, 500)
+    await env.cycles(500)
     await env.reset_block()
 
     # first cycle after reset: APB, feature stream, R channel and mask stream all at once
