@@ -23,8 +23,9 @@ Word w of a line is data bits 64w+63 to 64w, and its check bits are bits
 ``u_wmem.g_bank[b].u_ram.u_data.mem[row]`` and
 ``u_wmem.g_bank[b].u_ram.u_check.mem[row]``.
 
-The whole store takes one access a cycle, on one address and write bus shared
-by the banks. Every write goes through four ``lntl_secded_enc`` encoders, so
+We give the whole store one access a cycle, on one address and write bus
+shared by the banks. The traffic needs no more, and a single bus keeps the
+arbiter and the read mux small. Every write goes through four ``lntl_secded_enc`` encoders, so
 check bits are always computed from the data being written. A read is
 registered at the macro. In the next cycle the bank is selected by a
 registered one-hot mask and four ``lntl_secded_dec`` decoders correct it, and
@@ -52,8 +53,8 @@ bits 127:0 of a line first, on ``wgt`` for the MAC or on ``gain`` for post.
        takes the end of a dot product from ``act.last``
 
 The reader keeps a command queue of two entries and a prefetch FIFO of two
-decoded lines. It reads a line when the FIFO has room for it, at most every
-second cycle. Two slices leave per line, so the stream sustains 16 bytes a
+decoded lines. It reads a line when the FIFO has room for it, and we limit it
+to one read every second cycle. Two slices leave per line, so the stream sustains 16 bytes a
 cycle while the consumer is ready, and every bank has at least one free cycle
 in any two. The first slice of a command is valid three cycles after the
 command handshake on an idle stream. The next command's first line is read
@@ -121,7 +122,9 @@ Write-backs and scrubbing
 -------------------------
 
 One read-correct-write engine serves the write-back queue and the scrubber,
-one line at a time. It reads the line, waits for the decode, and writes the
+one line at a time. We queue line numbers rather than corrected data, because
+the engine has to read the line anyway for the scrubber, and four 13-bit
+entries are far cheaper than four lines. It reads the line, waits for the decode, and writes the
 corrected data back with new check bits when the line had a corrected word
 and no uncorrectable one. A line with an uncorrectable word is left as it is.
 
