@@ -184,10 +184,10 @@ held for every beat of the frame.
 Ingress keeps two frame buffers and takes one beat a cycle while a buffer is
 free. The sequencer takes a buffered frame when the output has a free mask
 slot, so a stalled mask stream backs up into the frame buffers and then into
-TREADY. TREADY is low while both buffers are full. A beat whose TUSER ends a frame
-early, or ends the dropping of extra beats, costs one more cycle in which
-TREADY is low. TREADY never depends on TVALID, TDATA or TUSER in the same
-cycle.
+TREADY. TREADY is low while both buffers are full. A beat whose TUSER ends a
+frame early, or ends the dropping of extra beats, costs one more cycle in
+which TREADY is low. TREADY never depends on TVALID, TDATA or TUSER in the
+same cycle.
 
 Malformed frames
 ~~~~~~~~~~~~~~~~
@@ -289,11 +289,13 @@ Registers
 
 The registers are 32 bits wide at word addresses. Address bits 1:0 and PPROT
 are ignored. Every transfer completes with no wait state, except a transfer
-whose setup phase fell in reset, which waits one cycle in its access phase.
-A read of a write-only bit or of an unused bit returns 0. PSLVERR is asserted
-for an address outside the map and for a write to a read-only register, and
-such a write has no effect. On a write, PSTRB selects the bytes that change.
-A write with no strobe set changes nothing, clears nothing and pulses nothing.
+whose setup phase fell in reset, which waits one cycle in its access phase. A
+read returns the value that the register held in the setup phase of the
+transfer. A read of a write-only bit or of an unused bit returns 0. PSLVERR is
+asserted for an address outside the map and for a write to a read-only
+register, and such a write has no effect. On a write, PSTRB selects the bytes
+that change. A write with no strobe set changes nothing, clears nothing and
+pulses nothing.
 
 Access types used below: RO read-only, RW read-write, W1P write one for a
 one-cycle pulse (reads 0), W1C write one to clear, WC any write clears.
@@ -705,6 +707,8 @@ Requests that meet
 
    * - Requests
      - Outcome
+   * - APB read of a register that changes during the transfer
+     - The read returns the value of the setup phase.
    * - APB write to COUNT[k] in a cycle with event k
      - the counter holds that cycle's events after the write
    * - W1C of an IRQ_STATUS bit in the cycle its source sets it
