@@ -55,6 +55,21 @@ module lntl_mac_chk
     input logic [CreditW-1:0] score_count
 );
 
+  // The state before the first reset is random, so checks start there. The flag alone is
+  // given a start value, because it must not come up set.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checks_on;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checks_on = rst_ni && reset_seen_q;
+
   // RESET
   a_no_ready_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !cmd_ready && !wgt_ready && !act_ready && !key_ready)
@@ -65,7 +80,7 @@ module lntl_mac_chk
   else $error("MAC offers a result in reset");
 
   a_known_outputs :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!checks_on) !$isunknown(
       {cmd_ready, wgt_ready, act_ready, key_ready, proj_valid, score_valid, idle, active_o}
   ))
   else $error("unknown MAC control output");
@@ -73,40 +88,40 @@ module lntl_mac_chk
   // SOURCES HOLD THEIR OFFER
   // These check the units that feed the MAC; an abort may withdraw an offer.
   a_cmd_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       cmd_valid && !cmd_ready && !abort |=> cmd_valid && $stable(
       cmd_cmd
   ))
   else $error("MAC command changed before it was taken");
 
   a_wgt_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       wgt_valid && !wgt_ready && !abort |=> wgt_valid && $stable(
       {wgt_data, wgt_last, wgt_fin}
   ))
   else $error("weight slice changed before it was taken");
 
   a_act_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       act_valid && !act_ready && !abort |=> act_valid && $stable(
       {act_data, act_last, act_fin}
   ))
   else $error("activation slice changed before it was taken");
 
   a_key_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       key_valid && !key_ready && !abort |=> key_valid && $stable(
       {key_data, key_meta}
   ))
   else $error("key half-line changed before it was taken");
 
   a_fin_is_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) act_valid && act_fin |-> act_last)
+  assert property (@(posedge clk_i) disable iff (!checks_on) act_valid && act_fin |-> act_last)
   else $error("activation fin without last");
 
   // RESULTS HOLD THEIR OFFER
   a_proj_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       proj_valid && !proj_ready && !abort |=>
       proj_valid && $stable(
       {proj_sum, proj_code, proj_meta, proj_fin}
@@ -114,7 +129,7 @@ module lntl_mac_chk
   else $error("projection result changed before it was taken");
 
   a_score_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       score_valid && !score_ready && !abort |=>
       score_valid && $stable(
       {score_sum, score_code, score_meta, score_fin}
@@ -123,41 +138,41 @@ module lntl_mac_chk
 
   // CREDITS
   a_proj_credit_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) proj_credit_q <= CreditW'(QueueDepth))
+  assert property (@(posedge clk_i) disable iff (!checks_on) proj_credit_q <= CreditW'(QueueDepth))
   else $error("projection credits above the queue depth");
 
   a_score_credit_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) score_credit_q <= CreditW'(QueueDepth))
+  assert property (@(posedge clk_i) disable iff (!checks_on) score_credit_q <= CreditW'(QueueDepth))
   else $error("score credits above the queue depth");
 
   a_proj_queue_covered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) proj_count <= proj_credit_q)
+  assert property (@(posedge clk_i) disable iff (!checks_on) proj_count <= proj_credit_q)
   else $error("projection queue holds a result without a credit");
 
   a_score_queue_covered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) score_count <= score_credit_q)
+  assert property (@(posedge clk_i) disable iff (!checks_on) score_count <= score_credit_q)
   else $error("score queue holds a result without a credit");
 
   // ACTIVITY AND ABORT
   a_active_is_take :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) active_o == take)
+  assert property (@(posedge clk_i) disable iff (!checks_on) active_o == take)
   else $error("active_o differs from an operand pair entering");
 
   a_take_needs_command :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> cmd_live_q)
+  assert property (@(posedge clk_i) disable iff (!checks_on) take |-> cmd_live_q)
   else $error("operand pair taken without a command");
 
   a_idle_after_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) abort |=> idle)
+  assert property (@(posedge clk_i) disable iff (!checks_on) abort |=> idle)
   else $error("MAC not idle in the cycle after an abort");
 
   a_nothing_taken_in_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       abort |-> !cmd_ready && !wgt_ready && !act_ready && !key_ready)
   else $error("MAC takes a transfer in an abort cycle");
 
   a_idle_means_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) idle |-> !proj_valid && !score_valid)
+  assert property (@(posedge clk_i) disable iff (!checks_on) idle |-> !proj_valid && !score_valid)
   else $error("MAC idle with a result waiting");
 
 endmodule

@@ -12,21 +12,36 @@ module lntl_res_fifo_chk #(
     input logic [CountW-1:0] count_q
 );
 
+  // The state before the first reset is random, so checks start there. The flag alone is
+  // given a start value, because it must not come up set.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checks_on;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checks_on = rst_ni && reset_seen_q;
+
   a_count_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountW'(Depth))
+  assert property (@(posedge clk_i) disable iff (!checks_on) count_q <= CountW'(Depth))
   else $error("result queue holds more than its depth");
 
   a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       push_i && !flush_i && count_q == CountW'(Depth) |-> pop_i)
   else $error("push into a full result queue");
 
   a_valid_is_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o == (count_q != '0))
+  assert property (@(posedge clk_i) disable iff (!checks_on) valid_o == (count_q != '0))
   else $error("queue valid does not follow its count");
 
   a_flush_empties :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> count_q == '0)
+  assert property (@(posedge clk_i) disable iff (!checks_on) flush_i |=> count_q == '0)
   else $error("queue not empty after a flush");
 
 endmodule

@@ -47,6 +47,21 @@ module lntl_smax_chk
     input acc_t                         den_q
 );
 
+  // The state before the first reset is random, so checks start there. The flag alone is
+  // given a start value, because it must not come up set.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checks_on;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checks_on = rst_ni && reset_seen_q;
+
   localparam int unsigned BlockMax = 17;
   localparam int unsigned TagDepth = 64;
   localparam int unsigned TagPtrW = $clog2(TagDepth);
@@ -61,14 +76,14 @@ module lntl_smax_chk
   else $error("softmax offers an output in reset");
 
   a_known_outputs :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!checks_on) !$isunknown(
       {score_ready, value_ready, ovec_valid, idle}
   ))
   else $error("unknown softmax control output");
 
   // SOURCES HOLD THEIR OFFER
   a_score_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       score_valid && !score_ready && !abort |=>
       score_valid && $stable(
       {score_sum, score_code, score_meta, score_fin}
@@ -76,21 +91,21 @@ module lntl_smax_chk
   else $error("score changed before it was taken");
 
   a_value_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       value_valid && !value_ready && !abort |=> value_valid && $stable(
       {value_data, value_meta}
   ))
   else $error("value half-line changed before it was taken");
 
   a_ovec_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       ovec_valid && !ovec_ready && !abort |=> ovec_valid && $stable(
       {ovec_head, ovec_data}
   ))
   else $error("attention output changed before it was taken");
 
   a_pass_last_closes_block :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       score_valid && score_meta.pass_last |-> score_meta.block_last)
   else $error("score pass_last without block_last");
 
@@ -106,7 +121,7 @@ module lntl_smax_chk
   end
 
   a_block_size :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       score_valid && score_ready |-> block_size_q < 5'(BlockMax))
   else $error("score block longer than 17 entries");
 
@@ -141,12 +156,12 @@ module lntl_smax_chk
   assign unused_tag_ok = expected_tag.ok;
 
   a_value_after_score :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       value_valid && value_ready |-> tag_read_q != tag_write_q)
   else $error("value taken before its score");
 
   a_value_tags :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       value_valid && value_ready |->
       value_meta.head == expected_tag.head && value_meta.slot == expected_tag.slot
       && value_meta.own == expected_tag.own && value_meta.block_last == expected_tag.block_last
@@ -155,41 +170,41 @@ module lntl_smax_chk
 
   // BUFFER AND CREDIT BOUNDS
   a_entries_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) used_q <= UsedW'(Entries))
+  assert property (@(posedge clk_i) disable iff (!checks_on) used_q <= UsedW'(Entries))
   else $error("score buffer over its size");
 
   a_records_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) blocks_q <= (RecordW + 1)'(Records))
+  assert property (@(posedge clk_i) disable iff (!checks_on) blocks_q <= (RecordW + 1)'(Records))
   else $error("more blocks in flight than records");
 
   a_credit_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditW'(OutDepth))
+  assert property (@(posedge clk_i) disable iff (!checks_on) credit_q <= CreditW'(OutDepth))
   else $error("output credits above the queue depth");
 
   a_out_covered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_count <= credit_q)
+  assert property (@(posedge clk_i) disable iff (!checks_on) out_count <= credit_q)
   else $error("output queue holds a head without a credit");
 
   // ARITHMETIC INVARIANTS
   a_weight_at_most_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) value_take && counted |-> weight_exp <= 0)
+  assert property (@(posedge clk_i) disable iff (!checks_on) value_take && counted |-> weight_exp <= 0)
   else $error("a counted score lies above the running maximum");
 
   a_den_not_negative :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) den_write |=> !den_q[AccW-1])
+  assert property (@(posedge clk_i) disable iff (!checks_on) den_write |=> !den_q[AccW-1])
   else $error("softmax denominator went negative");
 
   // ABORT
   a_idle_after_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) abort |=> idle)
+  assert property (@(posedge clk_i) disable iff (!checks_on) abort |=> idle)
   else $error("softmax not idle in the cycle after an abort");
 
   a_nothing_taken_in_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) abort |-> !score_ready && !value_ready)
+  assert property (@(posedge clk_i) disable iff (!checks_on) abort |-> !score_ready && !value_ready)
   else $error("softmax takes a transfer in an abort cycle");
 
   a_idle_means_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) idle |-> !ovec_valid)
+  assert property (@(posedge clk_i) disable iff (!checks_on) idle |-> !ovec_valid)
   else $error("softmax idle with an output waiting");
 
 endmodule
