@@ -833,6 +833,11 @@ class Engine:
             self.fade = 0
         return ok
 
+    def stray_r(self, beats=1):
+        """R beats that arrive while no load is active."""
+        for _ in range(beats):
+            self._count("EvStrayR")
+
     # ERROR INJECTION
     def inject_weight(self, line, data_bits=(), check_bits=()):
         """Flip bits of a weight line; returns the new (data, check) for the simulation RAM."""

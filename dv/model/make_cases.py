@@ -15,19 +15,19 @@ CASES = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
 GENERATOR = "dv/model/make_cases.py"
 
 # WEIGHT SCALES
-# Standard deviations of the weights. The head is wide so that the float32 mask
-# covers the floor as well as unity, and its offset shifts the logits upwards.
+# Standard deviations of the weights. The residual branches are kept below the
+# embedding so that rounding in the layers stays small against x, and the head is
+# wide enough for the float32 mask to reach both the floor and unity.
 SCALE = {
-    "win": 1.0 / 16.0,
+    "win": 1.0 / 8.0,
     "wq": 1.0 / 8.0,
     "wk": 1.0 / 8.0,
     "wv": 1.0 / 8.0,
-    "wo": 1.0 / 8.0,
+    "wo": 1.0 / 16.0,
     "w1": 1.0 / 8.0,
-    "w2": 1.0 / 11.3,
-    "wout": 0.30,
+    "w2": 0.044,
+    "wout": 0.22,
 }
-WOUT_OFFSET = 0.06
 GAIN_SPREAD = 3  # gain codes within +-3 eighths of unity
 
 # CASE SETS
@@ -61,7 +61,7 @@ def random_weights(seed):
             w2=to_lns8(rng.normal(0.0, SCALE["w2"], (64, 128))),
         ))
     gf = gains(rng, 64)
-    wout = to_lns8(rng.normal(WOUT_OFFSET, SCALE["wout"], (64, 64)))
+    wout = to_lns8(rng.normal(0.0, SCALE["wout"], (64, 64)))
     return lntl_model.Weights(win, layers, gf, wout)
 
 
