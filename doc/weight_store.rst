@@ -35,7 +35,7 @@ Weight stream
 -------------
 
 A command names the first line, a line count from 1 to 256 and a destination
-(``WdestMac`` or ``WdestPost``). The lines are sent in order as 16-byte slices,
+(``WdestMac`` or ``WdestPost``). A count of 0 reads one line. The lines are sent in order as 16-byte slices,
 bits 127:0 of a line first, on ``wgt`` for the MAC or on ``gain`` for post.
 
 .. list-table::
@@ -109,6 +109,10 @@ its last beat, the load ends with ``load_ok`` low and ``EvAxiErr``, logged
 with the line and word of the first failing beat. A CRC mismatch on a load
 with no read error logs ``EvCrcFail``. After a failed load the weights stay
 invalid, and ``crc_value`` shows the CRC of the beats taken before the error.
+
+A burst cut short by an early RLAST leaves the image incomplete when every
+burst has ended. The load then fails the same way, and ``EvAxiErr`` carries
+the line and word that the beat count had reached.
 
 A load start during a load stops the issue of bursts, discards the data of
 the outstanding ones, and starts again from the new address once they have

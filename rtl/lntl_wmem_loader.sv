@@ -210,6 +210,12 @@ module lntl_wmem_loader
   end
 
   // LOAD STATE
+  // Every burst ended but the image is not complete: a burst was cut short by an early RLAST.
+  logic short_image;
+  logic read_fault;
+
+  assign short_image = (issue_left == '0) && (outstanding == '0);
+  assign read_fault = (beat_expected && beat_error) || short_image;
   assign init = (state == LoadDrain) && restart && (outstanding == '0);
 
   always_ff @(posedge clk_i) begin
@@ -225,7 +231,7 @@ module lntl_wmem_loader
     end else begin
       unique case (state)
         LoadRun: begin
-          if (beat_expected && beat_error) begin
+          if (read_fault) begin
             state  <= LoadDrain;
             failed <= 1'b1;
           end else if (image_done) begin
@@ -254,7 +260,7 @@ module lntl_wmem_loader
     if (!rst_ni) begin
       error_line_o <= '0;
       error_word_o <= '0;
-    end else if ((state == LoadRun) && beat_expected && beat_error) begin
+    end else if ((state == LoadRun) && read_fault) begin
       error_line_o <= received[BeatCountW-1:2];
       error_word_o <= received[1:0];
     end
