@@ -60,23 +60,38 @@ EVENTS = [
     "EvFrameBad",
 ]
 
-# Readings of points the rules leave open. Every choice the model makes on its own is
-# switched here, so that a disagreement with the RTL can be traced to one line.
+# READINGS
+# Points the rules leave open, as this model reads them. The switches below select
+# the ones with an obvious alternative; the rest are fixed in the code named here.
+# - Events count once per word (two corrected words of a line count two), although
+#   an inc pulse carries one event per kind and cycle (KvCache._count).
+# - The V half-line of a (head, slot) masked by its K words has ok = 0 and its V
+#   words are not counted (v_after_k_mask_counted).
+# - The post-frame copy of a bad page counts nothing. A write-back re-read that
+#   finds a new uncorrectable word counts it (wb_ue_counted).
+# - The own slot's line gets zero bits in the other half when the ping has no
+#   valid slot there (own_line_fill).
+# - A frame that carries a host flush is not gap-checked and sets the expectation
+#   (host_flush_resyncs).
+# - Frame end drains the write-back queue first, then retires and remaps bad pages
+#   in ascending page order; a copy drops the slots marked in the frame and every
+#   slot with an uncorrectable word in the re-decoded page (KvCache.finish).
+# - Pong fill, write-back and copy write every word as decoded, with fresh check
+#   bits, invalid slots included. Beat data of invalid slots is the decoded line.
+# - A closed page left with no valid slot stays in its table until it ages out.
+# - A frame cut by an uncorrectable weight word has run the KV passes of every
+#   layer whose Wo rows come before the failing line; a deadline abort runs the
+#   passes given to Engine.frame (all four by default) and reads the weight lines
+#   below the Wo rows of its last pass (passes_before_line, stop_line).
+# - The weight write-back queue drains within the frame, so EvWWbDrop is never
+#   predicted. A load with a read error still writes the image, and EvAxiErr and
+#   EvCrcFail are counted independently. An uncorrectable weight word in a frame
+#   leaves the weights valid for the scrubber.
 READING = {
-    # events are counted once per word, although an inc pulse can carry only one per cycle
-    "count_per_word": True,
-    # a (head, slot) masked by a K word is not decoded again in the V stream
     "v_after_k_mask_counted": False,
-    # the post-frame copy of a bad page counts no CE or UE of its own
-    "copy_counts": False,
-    # the other half of the own slot's line when the ping has no valid slot there
-    "own_line_fill": 0,
-    # a frame with a host flush sets the sequence expectation and is not gap-checked
-    "host_flush_resyncs": True,
-    # bad pages are retired and remapped in ascending page order
-    "remap_order": "ascending",
-    # a write-back re-read that finds a new UE counts it as EvKvUe
     "wb_ue_counted": True,
+    "own_line_fill": 0x00,
+    "host_flush_resyncs": True,
 }
 
 
@@ -300,7 +315,8 @@ def network(weights, feat, attention=None, passes=None):
 
         # attention
         if attention is None:
-            head_blocks = [own_blocks(k[16 * hd:16 * hd + 16], v[16 * hd:16 * hd + 16]) for hd in range(lns8.HEADS)]
+            head_blocks = [own_blocks(k[16 * hd:16 * hd + 16], v[16 * hd:16 * hd + 16])
+                           for hd in range(lns8.HEADS)]
         else:
             head_blocks = attention(index, bytes(q), bytes(k), bytes(v))
         o = []
@@ -380,6 +396,9 @@ class KvCache:
     # STATE
     def reset(self):
         """Control state after reset; RAM contents stay."""
+        for name in EVENTS:
+            self.counters[name] = 0
+        self.log.clear()
         self.tables = [LayerTable() for _ in range(lns8.LAYERS)]
         self.retired = set()
         self.free = set(range(KV_PAGES))
@@ -789,9 +808,6 @@ class Engine:
 
     def reset(self):
         self.kv.reset()
-        for name in EVENTS:
-            self.counters[name] = 0
-        self.log.clear()
         self.weights_valid = False
         self.bypass = True
         self.scrub_bypass = False
@@ -963,7 +979,8 @@ class Engine:
                 for k_beat, v_beat in zip(k_beats, v_beats):
                     block.append((k_beat.data, k_beat.ok, v_beat.data, v_beat.ok))
                     if k_beat.ok and v_beat.ok and not k_beat.own:
-                        windows[layer][k_beat.head].append((k_beat.lpage * PAGE_SLOTS + k_beat.slot) % SEQ_MOD)
+                        frame = (k_beat.lpage * PAGE_SLOTS + k_beat.slot) % SEQ_MOD
+                        windows[layer][k_beat.head].append(frame)
                     if k_beat.block_last:
                         blocks.append(block)
                         block = []
