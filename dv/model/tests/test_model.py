@@ -516,3 +516,17 @@ def test_short_accuracy_run(weights, feats):
     errors = np.array(errors)
     assert np.sqrt(np.mean(errors ** 2)) <= 0.5
     assert np.max(np.abs(errors)) <= 2.0
+
+
+def test_never_written_lines_are_ignored(weights, feats):
+    # RAM after power-up: random data and check bits in every KV line
+    rng = random.Random(8)
+    dirty = loaded(weights)
+    for page in range(model.KV_PAGES):
+        for line in range(model.PAGE_LINES):
+            dirty.kv.k_ram[(page, line)] = (rng.getrandbits(256), rng.getrandbits(32))
+            dirty.kv.v_ram[(page, line)] = (rng.getrandbits(256), rng.getrandbits(32))
+    clean = loaded(weights)
+    for seq in range(40):
+        assert dirty.frame(seq, feats[seq]) == clean.frame(seq, feats[seq])
+    assert all(count == 0 for count in dirty.counters.values())
