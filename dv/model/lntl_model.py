@@ -78,6 +78,8 @@ EVENTS = [
 #   slot with an uncorrectable word in the re-decoded page (KvCache.finish).
 # - Pong fill, write-back and copy write every word as decoded, with fresh check
 #   bits, invalid slots included. Beat data of invalid slots is the decoded line.
+# - The write-back queue holds K and V lines as separate entries, one per line
+#   read with a corrected word in a valid slot (KvCache._queue).
 # - A closed page left with no valid slot stays in its table until it ages out.
 # - A frame cut by an uncorrectable weight word has run the KV passes of every
 #   layer whose Wo rows come before the failing line; a deadline abort runs the
