@@ -74,8 +74,7 @@ module lntl_wmem_stream
   wgt_line_t line;
   logic [LineCountW-1:0] left;
   wdest_e dest;
-  logic issued;
-  logic in_flight;
+  logic in_flight;  // read issued last cycle
   wdest_e flight_dest;
   logic flight_fin;
 
@@ -99,20 +98,17 @@ module lntl_wmem_stream
   assign current_fin = current_left <= LineCountW'(1);
   assign have_line = active || !cmd_empty;
 
-  // A line is read at most every second cycle, so that every bank has a free cycle in two.
-  assign room = (PrefetchCountW'(prefetch_count) + PrefetchCountW'(in_flight)) <
-      PrefetchCountW'(PrefetchLines);
-  assign read_o = have_line && room && !issued && !hold_i && !abort_i;
+  // No read follows a read, so that every bank has a free cycle in any two.
+  assign room = (prefetch_count + PrefetchCountW'(in_flight)) < PrefetchCountW'(PrefetchLines);
+  assign read_o = have_line && room && !in_flight && !hold_i && !abort_i;
   assign read_line_o = current_line;
   assign cmd_pop = read_o && !active;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || abort_i) begin
       active    <= 1'b0;
-      issued    <= 1'b0;
       in_flight <= 1'b0;
     end else begin
-      issued    <= read_o;
       in_flight <= read_o;
       if (read_o) begin
         active <= !current_fin;
