@@ -624,7 +624,7 @@ with an empty log both read as 0 and nothing is removed.
      - LAYER, network layer of the event (0 where it has none)
    * - LOG_DATA0
      - 5:4
-     - WORD, 64-bit word within the line
+     - WORD, 64-bit word within the line (0 where it has none)
    * - LOG_DATA0
      - 11:8
      - KIND, the counter index k of the event
@@ -656,8 +656,10 @@ with an empty log both read as 0 and nothing is removed.
    * - FRAME_BAD
      - bits 2:0 the beats kept (1 to 4), bit 3 set when the fourth beat had
        no TLAST, bit 4 set when a TUSER change ended the frame
-   * - CRC_FAIL, STRAY_R, DEADLINE
-     - set by the reporting unit, not defined here
+   * - CRC_FAIL, STRAY_R
+     - 0
+   * - DEADLINE
+     - microprogram step in progress when the deadline expired
 
 A unit holds one record until the log takes it. A record that meets a full
 log is discarded, and a record that a unit cannot hold because its previous
