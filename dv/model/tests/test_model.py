@@ -381,6 +381,25 @@ def test_pool_exhaustion_shortens_window(weights, feats):
 
 
 # KV CACHE ALONE: RANDOM COMMANDS
+def check_block_order(table, beats, head):
+    """Pages oldest first, then the ping; lines in order, both halves, valid slots only."""
+    pages = [entry.page for entry in table.closed] + ([table.ping.page] if table.ping else [])
+    masks = {entry.page: entry.mask for entry in table.closed}
+    if table.ping:
+        masks[table.ping.page] = table.ping.mask
+    expected = []
+    for page in pages:
+        for pair in range(8):
+            if masks[page] >> (2 * pair) & 3:
+                expected += [(page, head * 8 + pair, 2 * pair), (page, head * 8 + pair, 2 * pair + 1)]
+    assert [(b.page, b.line, b.slot) for b in beats[:-1]] == expected
+    for index, beat in enumerate(beats[:-1]):
+        following = beats[index + 1]
+        closes = following.own and beat.page == (table.ping.page if table.ping else None)
+        last_of_page = following.page != beat.page and not closes
+        assert beat.block_last == last_of_page
+
+
 def kv_random_run(seed, steps, inject_from):
     rng = random.Random(seed)
     kv = model.KvCache()
@@ -432,6 +451,7 @@ def kv_random_run(seed, steps, inject_from):
                 assert k_beats[-1].own and k_beats[-1].pass_last and k_beats[-1].block_last
                 assert k_beats[-1].data == key[16 * head:16 * head + 16]
                 assert sum(b.pass_last for b in k_beats) == 1
+                check_block_order(kv.tables[layer], k_beats, head)
                 for k_beat, v_beat in zip(k_beats[:-1], v_beats[:-1]):
                     assert k_beat.slot == v_beat.slot and k_beat.head == head
                     frame = (k_beat.lpage * 16 + k_beat.slot) % (1 << 16)
