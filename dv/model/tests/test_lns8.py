@@ -42,7 +42,7 @@ def test_zero_padded_band_adds_nothing():
 
 
 def test_relu_zero_code_times_large_weight_is_zero():
-    # the review's case: a ReLU output of zero against a weight of e = +8
+    # a ReLU output of zero against a weight of e = +8
     u = lns8.relu_from_lin(-5)
     assert u == lns8.ZERO
     assert lns8.mul(u, lns8.encode(0, 8)) == lns8.ZERO
