@@ -11,7 +11,7 @@ PYTEST := python3 -m pytest -q -p no:cacheprovider
 UNIT_BENCHES := mac smax kvpage
 TOP_MODULES := test_top
 
-.PHONY: ci lint lint-verilator lint-slang elab test test-model test-units test-top \
+.PHONY: ci lint lint-verilator lint-slang elab synth test test-model test-units test-top \
         $(addprefix test-unit-,$(UNIT_BENCHES)) $(addprefix test-top-,$(TOP_MODULES)) clean
 
 ci: lint test elab
@@ -33,6 +33,10 @@ $(BUILD)/elab.f: $(RTL_LIST)
 
 elab: $(BUILD)/elab.f
 	$(ELAB_CMD)
+
+# SYNTHESIS
+synth:
+	$(SYNTH_CMD)
 
 # TESTS
 test: test-model test-units test-top
