@@ -46,12 +46,12 @@ test-model:
 
 test-units: $(addprefix test-unit-,$(UNIT_BENCHES))
 
-test-unit-%:
+$(addprefix test-unit-,$(UNIT_BENCHES)): test-unit-%:
 	$(SIM_COCOTB) $(BUILD)/unit-$* tb_$* test_$* $(ROOT)/dv/units/$* dv/units/$*/tb_$*.f
 
 test-top: $(addprefix test-top-,$(TOP_MODULES))
 
-test-top-%:
+$(addprefix test-top-,$(TOP_MODULES)): test-top-%:
 	$(SIM_COCOTB) $(BUILD)/top-$* lntl_attn $* $(ROOT)/dv/top dv/top/top.f
 
 clean:
