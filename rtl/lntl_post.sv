@@ -103,7 +103,7 @@ module lntl_post
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || ctl.abort) begin
+    if (!rst_ni || ctl.frame_abort) begin
       act_count_q <= '0;
       act_read_q <= 1'b0;
       act_write_q <= 1'b0;
@@ -155,7 +155,7 @@ module lntl_post
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || ctl.abort) begin
+    if (!rst_ni || ctl.frame_abort) begin
       dest_count_q <= '0;
       dest_read_q <= '0;
       dest_write_q <= '0;
@@ -206,7 +206,7 @@ module lntl_post
   lntl_post_norm u_norm (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .abort_i       (ctl.abort),
+      .abort_i       (ctl.frame_abort),
       .result_valid_i(result && (dest == DestXSet || dest == DestXAdd)),
       .result_add_i  (dest == DestXAdd),
       .result_row_i  (dest_row_q[5:0]),
@@ -234,7 +234,7 @@ module lntl_post
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || ctl.abort) begin
+    if (!rst_ni || ctl.frame_abort) begin
       o_count_q <= '0;
       o_done_q  <= 1'b0;
     end else begin
@@ -253,7 +253,7 @@ module lntl_post
   assign kvwr.value = v_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || ctl.abort) begin
+    if (!rst_ni || ctl.frame_abort) begin
       kvwr_pending_q <= 1'b0;
       kvwr.layer <= '0;
       kvwr_done_q <= 1'b0;
@@ -296,7 +296,7 @@ module lntl_post
 
   // COMPLETIONS
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || ctl.abort) begin
+    if (!rst_ni || ctl.frame_abort) begin
       mask_done_q <= 1'b0;
       ctl.done <= '0;
     end else begin

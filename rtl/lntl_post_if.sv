@@ -16,7 +16,7 @@ interface lntl_post_if;
 
   // FRAME END AND ABORT
   logic handoff;  // pulse, the reserved slot goes to the output
-  logic abort;  // pulse
+  logic frame_abort;  // pulse
   logic idle;
 
   modport source(
@@ -25,7 +25,7 @@ interface lntl_post_if;
       output cmd_valid,
       output cmd,
       output handoff,
-      output abort,
+      output frame_abort,
       input slot_free,
       input cmd_ready,
       input done,
@@ -38,7 +38,7 @@ interface lntl_post_if;
       input cmd_valid,
       input cmd,
       input handoff,
-      input abort,
+      input frame_abort,
       output slot_free,
       output cmd_ready,
       output done,
@@ -51,7 +51,7 @@ interface lntl_post_if;
       input cmd_valid,
       input cmd,
       input handoff,
-      input abort,
+      input frame_abort,
       input slot_free,
       input cmd_ready,
       input done,

@@ -58,7 +58,9 @@ module lntl_seq
   logic bypass_q;
   logic bypass_pending_q;  // scrubber found an uncorrectable word
   logic load_pending_q;
+  logic load_active_q;
   logic [DeadlineW-1:0] elapsed_q;
+  logic [DeadlineW-1:0] deadline_q;  // sampled at dispatch
 
   logic running;
   logic watching;
@@ -69,6 +71,7 @@ module lntl_seq
   logic step_fire;
   logic end_fire;
   logic dispatch;
+  logic network_next;
   logic load_start;
   logic all_idle;
 
@@ -184,6 +187,7 @@ module lntl_seq
   // DISPATCH AND LOAD START
   assign frame.ready = state_q == SeqIdle && post_ctl.slot_free && !load_pending_q;
   assign dispatch = frame.valid && frame.ready;
+  assign network_next = !bypass_q && !bypass_pending_q && wgt_ctl.weights_valid;
   assign load_start = state_q == SeqIdle && load_pending_q;
 
   assign post_ctl.reserve = dispatch;
@@ -194,17 +198,17 @@ module lntl_seq
   // WATCHDOG
   // A commit in the expiry cycle wins, so the frame ends normally.
   assign watching = running && network_q && !aborted_q;
-  assign expired = elapsed_q >= regs.deadline;
+  assign expired = elapsed_q >= deadline_q;
   assign abort_now = watching && (expired || ue_seen_q || wgt_ctl.stream_ue) && !end_fire;
 
-  assign all_idle = abort_mac.idle && abort_smax.idle && abort_kv.idle && abort_wmem.idle &&
-      post_ctl.idle;
+  assign all_idle = abort_mac.idle && abort_smax.idle && abort_kv.idle && !kv_cmd.busy &&
+      abort_wmem.idle && post_ctl.idle;
 
   assign abort_mac.abort = state_q == SeqAbort;
   assign abort_smax.abort = state_q == SeqAbort;
   assign abort_kv.abort = state_q == SeqAbort;
   assign abort_wmem.abort = state_q == SeqAbort;
-  assign post_ctl.abort = state_q == SeqAbort;
+  assign post_ctl.frame_abort = state_q == SeqAbort;
 
   // FRAME STATE
   always_ff @(posedge clk_i) begin
@@ -224,6 +228,7 @@ module lntl_seq
       flush_q <= 1'b0;
       fade_q <= '0;
       elapsed_q <= '0;
+      deadline_q <= '0;
     end else begin
       if (state_q != SeqIdle && elapsed_q != ElapsedMax) begin
         elapsed_q <= elapsed_q + 1'b1;
@@ -244,7 +249,7 @@ module lntl_seq
             step_q <= fetched;
             layer_q <= '0;
             layer_base_q <= wgt_line_t'(LayerBase);
-            network_q <= !(bypass_q || bypass_pending_q);
+            network_q <= network_next;
             aborted_q <= 1'b0;
             begun_q <= 1'b0;
             ue_seen_q <= 1'b0;
@@ -253,6 +258,7 @@ module lntl_seq
             flush_q <= frame.desc.flush;
             fade_q <= (fade_count_q >= FadeFull) ? FadeFull : fade_count_q + 1'b1;
             elapsed_q <= DeadlineW'(1);
+            deadline_q <= regs.deadline;
           end
         end
         SeqRun: begin
@@ -293,6 +299,7 @@ module lntl_seq
       bypass_q <= 1'b1;
       bypass_pending_q <= 1'b0;
       load_pending_q <= 1'b0;
+      load_active_q <= 1'b0;
       fade_count_q <= '0;
     end else begin
       if (load_start) begin
@@ -313,10 +320,16 @@ module lntl_seq
         bypass_pending_q <= 1'b0;
       end
 
+      // A request while a load is pending or running is ignored.
       if (load_start) begin
         load_pending_q <= 1'b0;
-      end else if (regs.load_req) begin
+      end else if (regs.load_req && !load_active_q) begin
         load_pending_q <= 1'b1;
+      end
+      if (load_start) begin
+        load_active_q <= 1'b1;
+      end else if (wgt_ctl.load_done) begin
+        load_active_q <= 1'b0;
       end
 
       if (bypass_q) begin
@@ -349,7 +362,7 @@ module lntl_seq
       frames_q <= '0;
     end else begin
       if (dispatch) begin
-        phase_q <= !(bypass_q || bypass_pending_q);
+        phase_q <= network_next;
       end else if (post_ctl.done.z || state_q == SeqAbort) begin
         phase_q <= 1'b0;
       end
@@ -410,6 +423,7 @@ module lntl_seq
     events.inc = '0;
     events.inc[EvDeadline] = deadline_event;
   end
+  assign events.log_drop  = deadline_event && log_valid_q && !events.log_ready;
   assign events.log_valid = log_valid_q;
   assign events.log_rec   = log_rec_q;
 
