@@ -56,7 +56,12 @@ module tb_kvpage
     output logic [      12:0] ev_where,
     output logic [       1:0] ev_word,
     output logic [  SeqW-1:0] ev_seq,
-    output logic              ev_log_drop
+    output logic              ev_log_drop,
+
+    // RAM ACCESS, K BANKS THEN V BANKS
+    output logic [  2*KvBanks-1:0] ram_req,
+    output logic [  2*KvBanks-1:0] ram_we,
+    output logic [2*KvBanks*8-1:0] ram_addr
 );
 
   lntl_kvcmd_if kv_cmd ();
@@ -115,6 +120,16 @@ module tb_kvpage
   assign ev_word = events.log_rec.word;
   assign ev_seq = events.log_rec.seq;
   assign ev_log_drop = events.log_drop;
+
+  // RAM PORTS OF EVERY BANK
+  for (genvar b = 0; b < KvBanks; b++) begin : g_ram_probe
+    assign ram_req[b] = u_kvpage.g_kbank[b].u_ram.req_i;
+    assign ram_we[b] = u_kvpage.g_kbank[b].u_ram.we_i;
+    assign ram_addr[8*b+:8] = u_kvpage.g_kbank[b].u_ram.addr_i;
+    assign ram_req[KvBanks+b] = u_kvpage.g_vbank[b].u_ram.req_i;
+    assign ram_we[KvBanks+b] = u_kvpage.g_vbank[b].u_ram.we_i;
+    assign ram_addr[8*(KvBanks+b)+:8] = u_kvpage.g_vbank[b].u_ram.addr_i;
+  end
 
   lntl_kvpage u_kvpage (
       .clk_i (clk_i),

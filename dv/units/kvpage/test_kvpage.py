@@ -44,6 +44,8 @@ class KvBench:
         self.ev_counts = collections.Counter()
         self.log_kinds = collections.Counter()
         self.log_drops = 0
+        self.records = []
+        self.log_stall = None
 
         # page state at command acceptance, for the RAM access checks
         self.snapshots = collections.deque()
@@ -111,34 +113,39 @@ class KvBench:
 
     async def watch_ram(self):
         """Checks every RAM access against the page state of the model."""
-        ports = []
-        for half in ("k", "v"):
-            for index in range(BANKS):
-                ram = self.bank(half, index)
-                ports.append((half, index, ram.req_i, ram.we_i, ram.addr_i))
+        dut = self.dut
         while True:
             await RisingEdge(self.clk)
-            for half, index, req, we, addr in ports:
-                if not read_int(req):
+            req = read_int(dut.ram_req)
+            if not req:
+                continue
+            we_all = read_int(dut.ram_we)
+            addr_all = read_int(dut.ram_addr)
+            for port in range(2 * BANKS):
+                if not req >> port & 1:
                     continue
-                row = read_int(addr)
-                page = page_of(index, row)
-                write = read_int(we)
-                where = f"cycle {self.key.cycle()}: {half.upper()} {'write' if write else 'read'} of page {page} line {row % 32}"
+                half = "k" if port < BANKS else "v"
+                row = addr_all >> (8 * port) & 0xFF
+                page = page_of(port % BANKS, row)
+                write = we_all >> port & 1
+                problem = None
                 if page in self.free_prev and page in self.free_now:
-                    self.error(f"{where}: the page is free")
+                    problem = "the page is free"
                 if write:
                     self.ram_writes += 1
                     if self.in_frame:
                         self.frame_writes.add(page)
                         if page not in self.write_set:
-                            self.error(f"{where}: not a write copy of this frame")
+                            problem = "not a write copy of this frame"
                 else:
                     self.ram_reads += 1
                     if self.in_frame:
                         self.frame_reads.add(page)
                         if page not in self.read_set:
-                            self.error(f"{where}: not a read page of this frame")
+                            problem = "not a read page of this frame"
+                if problem:
+                    self.error(f"cycle {self.key.cycle()}: {half.upper()} {'write' if write else 'read'} "
+                               f"of page {page} line {row % 32}: {problem}")
 
     async def watch_commands(self):
         """Applies the page state of each command when the unit accepts it."""
@@ -175,9 +182,16 @@ class KvBench:
                     if inc >> index & 1:
                         self.ev_counts[name] += 1
             if read_int(dut.ev_log_valid) and read_int(dut.ev_log_ready):
-                self.log_kinds[lntl_model.EVENTS[read_int(dut.ev_kind)]] += 1
+                kind = lntl_model.EVENTS[read_int(dut.ev_kind)]
+                self.log_kinds[kind] += 1
+                self.records.append((kind, read_int(dut.ev_layer), read_int(dut.ev_seq), read_int(dut.ev_word)))
             if read_int(dut.ev_log_drop):
                 self.log_drops += 1
+
+    async def drive_log_ready(self):
+        while True:
+            self.dut.ev_log_ready.value = 1 if self.log_stall is None or self.log_stall.go() else 0
+            await RisingEdge(self.clk)
 
     async def watch_reset(self):
         dut = self.dut
@@ -220,7 +234,7 @@ class KvBench:
         dut.rst_ni.value = 1
         self.mirror_ram()
         for task in (self.watch_ram(), self.watch_commands(), self.watch_events(), self.watch_reset(),
-                     self.watchdog(WATCHDOG)):
+                     self.drive_log_ready(), self.watchdog(WATCHDOG)):
             cocotb.start_soon(task)
         await RisingEdge(self.clk)
 
@@ -776,3 +790,82 @@ async def test_reset_offer_during_reset(dut):
     bench = KvBench(dut, 14)
     await bench.start()
     await reset_trials(bench, offer_in_reset=True)
+
+
+async def error_frames(bench, frames, errors_per_frame):
+    rng = bench.rng
+    seq = rng.randint(0, 65535)
+    for index in range(frames):
+        if index > 16:
+            await bench.wait_quiet()
+            for _ in range(errors_per_frame):
+                await inject_random(bench, double=rng.random() < 0.3)
+        await bench.frame(seq, flush=index == 0)
+        seq = (seq + 1) % 65536
+    await bench.finish(check_events=True)
+
+
+@cocotb.test()
+async def test_event_log_backpressure(dut):
+    """Log records held back: every event is either logged or counted as a dropped record."""
+    bench = KvBench(dut, 15)
+    await bench.start()
+    bench.log_stall = Throttle(bench.rng, 0.6, 30)
+    await error_frames(bench, 30, 3)
+    bench.log_stall = None
+    for _ in range(8):
+        await RisingEdge(bench.clk)
+    events = sum(bench.ev_counts[name] for name in KV_EVENTS)
+    records = sum(bench.log_kinds.values())
+    dut._log.info("events %d, records %d, drops %d", events, records, bench.log_drops)
+    assert records + bench.log_drops == events, \
+        f"{events} events give {records} records and {bench.log_drops} drops"
+
+
+@cocotb.test()
+async def test_event_log_fields(dut):
+    """Log records carry the model's kind, layer, frame number and word."""
+    bench = KvBench(dut, 16)
+    await bench.start()
+    await error_frames(bench, 30, 2)
+    expected = collections.Counter()
+    for kind, layer, _page, _half, _line, word, seq in bench.model.log:
+        if kind in KV_EVENTS:
+            expected[(kind, layer, seq, word if kind in ("EvKvCe", "EvKvUe") else None)] += 1
+    seen = collections.Counter()
+    for kind, layer, seq, word in bench.records:
+        seen[(kind, layer, seq, word if kind in ("EvKvCe", "EvKvUe") else None)] += 1
+    missing = expected - seen
+    extra = seen - expected
+    assert not missing and not extra, \
+        f"log records differ from the model: missing {sorted(missing.items())[:4]}, extra {sorted(extra.items())[:4]}"
+
+
+@cocotb.test()
+async def test_write_back_overflow(dut):
+    """More correctable lines in closed pages than the write-back queue holds."""
+    bench = KvBench(dut, 17)
+    await bench.start()
+    rng = bench.rng
+    seq = 16 * rng.randint(0, 4095)
+    for index in range(70):
+        await bench.frame(seq % 65536, flush=index == 0)
+        seq += 1
+    await bench.wait_quiet()
+    for trial in range(3):
+        targets = set()
+        for layer, page, mask, is_ping in live_pages(bench.model):
+            if is_ping or layer != trial:
+                continue
+            for slot in range(16):
+                if mask >> slot & 1:
+                    targets.add((page, rng.randint(0, 3) * 8 + slot // 2, slot))
+        for page, line, slot in rng.sample(sorted(targets), min(12, len(targets))):
+            _, bits = slot_bits(rng, slot, 1)
+            bench.inject(rng.choice("kv"), page, line, data_bits=bits)
+        for _ in range(3):
+            await bench.frame(seq % 65536)
+            seq += 1
+        await bench.wait_quiet()
+    dut._log.info("write-backs dropped in the model: %d", bench.model.counters["EvKvWbDrop"])
+    await bench.finish(check_events=True)
