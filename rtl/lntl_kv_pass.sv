@@ -415,7 +415,7 @@ module lntl_kv_pass
   // STREAM OUT
   assign pop = stream.valid && stream.ready;
 
-  assign stream.valid = fifo_count_q != '0 && !drop_i;
+  assign stream.valid = fifo_count_q != '0 && !drop_i && rst_ni;
   assign stream.data = head_entry.data;
   assign stream.meta = head_entry.meta;
 

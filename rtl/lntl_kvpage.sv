@@ -66,7 +66,7 @@ module lntl_kvpage
   assign drop = abort.abort;
   assign unit_idle = table_idle && !pass_active_q && !repair_busy && fill_write == '0;
   assign accept = cmd.valid && cmd.ready;
-  assign cmd.ready = unit_idle;
+  assign cmd.ready = unit_idle && rst_ni;
   assign cmd.busy = !unit_idle;
   assign abort.idle = unit_idle;
 
@@ -95,7 +95,7 @@ module lntl_kvpage
   end
 
   // the buffer is held until the pass that plays it is over
-  assign kvwr.ready = !own_valid_q;
+  assign kvwr.ready = !own_valid_q && rst_ni;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
