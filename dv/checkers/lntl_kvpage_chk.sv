@@ -1,0 +1,356 @@
+// Assertions bound into the KV cache.
+module lntl_kvpage_chk
+  import lntl_pkg::*;
+#(
+    parameter int unsigned NumPages = KvPages,
+    parameter int unsigned NumLayers = Layers,
+    parameter int unsigned WindowLen = WindowPages,
+    localparam int unsigned PageW = $clog2(NumPages),
+    localparam int unsigned LayerW = (NumLayers > 1) ? $clog2(NumLayers) : 1,
+    localparam int unsigned ClosedMax = WindowLen - 1,
+    localparam int unsigned CountW = $clog2(WindowLen),
+    localparam int unsigned LogicalW = SeqW - SlotW
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // PORTS
+    input logic     cmd_valid,
+    input logic     cmd_ready,
+    input logic     cmd_busy,
+    input kv_op_e   cmd_op,
+    input logic     kvwr_ready,
+    input logic     key_valid,
+    input logic     key_ready,
+    input slice_t   key_data,
+    input kv_meta_t key_meta,
+    input logic     value_valid,
+    input logic     value_ready,
+    input slice_t   value_data,
+    input kv_meta_t value_meta,
+    input logic     abort,
+    input logic     idle,
+    input logic     log_valid,
+    input logic     log_ready,
+    input err_rec_t log_rec,
+
+    // PAGE TABLES AND POOL
+    input logic                                               table_idle,
+    input logic [NumLayers-1:0][   CountW-1:0]                closed_count,
+    input logic [NumLayers-1:0][ClosedMax-1:0][    PageW-1:0] closed_page,
+    input logic [NumLayers-1:0][ClosedMax-1:0][PageSlots-1:0] closed_mask,
+    input logic [NumLayers-1:0][ClosedMax-1:0][ LogicalW-1:0] closed_logical,
+    input logic [NumLayers-1:0]                               ping_valid,
+    input logic [NumLayers-1:0][    PageW-1:0]                ping_page,
+    input logic [NumLayers-1:0][PageSlots-1:0]                ping_mask,
+    input logic [NumLayers-1:0]                               pong_valid,
+    input logic [NumLayers-1:0][    PageW-1:0]                pong_page,
+    input logic [ NumPages-1:0]                               free,
+    input logic [ NumPages-1:0]                               retired,
+    input seq_t                                               frame_seq,
+
+    // STORES AND PASSES
+    input logic                             pass_active,
+    input logic [LayerW-1:0]                pass_layer,
+    input logic [       1:0]                read_phase,
+    input logic [       1:0]                player_read,
+    input logic [       1:0][    PageW-1:0] player_read_page,
+    input logic [       1:0][PageLineW-1:0] player_read_line,
+    input logic [       1:0]                fill_write,
+    input logic [       1:0][    PageW-1:0] fill_page,
+    input logic [       1:0]                repair_read,
+    input logic [       1:0]                repair_write,
+    input logic [       1:0]                store_req,
+    input logic [       1:0]                store_write,
+    input logic [       1:0][    PageW-1:0] store_page,
+    input logic [       1:0]                player_busy,
+    input logic [       4:0]                key_fifo_count,
+    input logic [       4:0]                value_fifo_count,
+    input logic [       4:0]                event_count,
+    input logic [       3:0]                writeback_count
+);
+
+  localparam int unsigned LinesPerHead = PageLines / Heads;
+  localparam int unsigned BeginBound = NumLayers * (WindowLen + 3) + 2;
+
+  logic accept;
+  logic begin_accept;
+  logic end_accept;
+
+  assign accept = cmd_valid && cmd_ready;
+  assign begin_accept = accept && cmd_op == KvBegin;
+  assign end_accept = accept && (cmd_op == KvCommit || cmd_op == KvSkip);
+
+  // RESET AND HANDSHAKES
+  a_no_transfer_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !cmd_ready && !kvwr_ready && !key_valid &&
+      !value_valid)
+  else $error("KV cache offers or takes a transfer in reset");
+
+  a_known_outputs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {cmd_ready, cmd_busy, kvwr_ready, key_valid, value_valid, idle, log_valid}
+  ))
+  else $error("unknown KV cache control output");
+
+  a_ready_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_ready |-> !cmd_busy && idle)
+  else $error("KV cache ready while busy");
+
+  a_key_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      key_valid && !key_ready |=> abort || key_valid && $stable(
+      {key_data, key_meta}
+  ))
+  else $error("K half-line changed before it was taken");
+
+  a_value_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      value_valid && !value_ready |=> abort || value_valid && $stable(
+      {value_data, value_meta}
+  ))
+  else $error("V half-line changed before it was taken");
+
+  a_log_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      log_valid && !log_ready |=> log_valid && $stable(
+      log_rec
+  ))
+  else $error("KV event record changed before it was taken");
+
+  a_own_tags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      key_valid && key_meta.own |-> key_meta.ok && key_meta.block_last && key_meta.pass_last)
+  else $error("own K slot without its tags");
+
+  a_abort_drops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort |=> !key_valid && !value_valid && player_busy == '0)
+  else $error("stream data survived an abort");
+
+  // FIFOS
+  a_fifo_bounds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      key_fifo_count <= 5'd8 && value_fifo_count <= 5'd8 && event_count <= 5'd16 &&
+      writeback_count <= 4'd8)
+  else $error("KV cache queue over its depth");
+
+  // POOL: EVERY PAGE IS EXACTLY ONE OF FREE, IN USE, RETIRED
+  logic [NumPages-1:0][2:0] owners;
+  logic pool_ok;
+
+  always_comb begin
+    for (int p = 0; p < NumPages; p++) begin
+      owners[p] = 3'(free[p]) + 3'(retired[p]);
+      for (int l = 0; l < NumLayers; l++) begin
+        for (int k = 0; k < ClosedMax; k++) begin
+          if (CountW'(k) < closed_count[l] && closed_page[l][k] == PageW'(p)) begin
+            owners[p] = owners[p] + 3'd1;
+          end
+        end
+        if (ping_valid[l] && ping_page[l] == PageW'(p)) begin
+          owners[p] = owners[p] + 3'd1;
+        end
+        if (pong_valid[l] && pong_page[l] == PageW'(p)) begin
+          owners[p] = owners[p] + 3'd1;
+        end
+      end
+    end
+    pool_ok = 1'b1;
+    for (int p = 0; p < NumPages; p++) begin
+      pool_ok = pool_ok && owners[p] == 3'd1;
+    end
+  end
+
+  a_pool :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pool_ok)
+  else $error("a page is lost from the pool or held twice");
+
+  // NO PAGE WRITTEN AND READ IN ONE FRAME
+  logic in_frame_q;
+  logic [NumPages-1:0] read_q;
+  logic [NumPages-1:0] written_q;
+  logic [NumPages-1:0] read_now;
+  logic [NumPages-1:0] written_now;
+
+  always_comb begin
+    read_now = read_q;
+    written_now = written_q;
+    for (int s = 0; s < 2; s++) begin
+      if (in_frame_q && store_req[s]) begin
+        if (store_write[s]) begin
+          written_now[store_page[s]] = 1'b1;
+        end else begin
+          read_now[store_page[s]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      in_frame_q <= 1'b0;
+      read_q <= '0;
+      written_q <= '0;
+    end else if (begin_accept) begin
+      in_frame_q <= 1'b1;
+      read_q <= '0;
+      written_q <= '0;
+    end else begin
+      read_q <= read_now;
+      written_q <= written_now;
+      if (end_accept) begin
+        in_frame_q <= 1'b0;
+      end
+    end
+  end
+
+  a_written_or_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (read_now & written_now) == '0)
+  else $error("a page is written and read in one frame");
+
+  // READS ONLY VALID SLOTS OF THE WINDOW, WRITES ONLY THE PONG
+  logic [1:0] read_ok;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      logic [PageSlots-1:0] mask;
+      logic found;
+      found = 1'b0;
+      mask  = '0;
+      for (int k = 0; k < ClosedMax; k++) begin
+        if (CountW'(k) < closed_count[pass_layer] &&
+            closed_page[pass_layer][k] == player_read_page[s]) begin
+          found = 1'b1;
+          mask  = closed_mask[pass_layer][k];
+        end
+      end
+      if (ping_valid[pass_layer] && ping_page[pass_layer] == player_read_page[s]) begin
+        found = 1'b1;
+        mask  = ping_mask[pass_layer];
+      end
+      read_ok[s] = found && !free[player_read_page[s]] && !retired[player_read_page[s]] &&
+          mask[2*player_read_line[s][$clog2(LinesPerHead)-1:0]+:2] != '0;
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_store
+    a_read_window :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        player_read[s] |-> pass_active && read_ok[s])
+    else $error("a pass reads a line outside the valid slots of its window");
+
+    a_write_pong :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fill_write[s] |-> in_frame_q && pong_valid[pass_layer] &&
+        fill_page[s] == pong_page[pass_layer])
+    else $error("a pass writes a page other than its pong");
+
+    a_one_access :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        {player_read[s], repair_read[s], fill_write[s], repair_write[s]}
+    ))
+    else $error("two accesses to one store in a cycle");
+
+    a_read_phase :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (player_read[s] || repair_read[s]) |-> read_phase[s])
+    else $error("store read outside its read phase");
+
+    a_write_phase :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (fill_write[s] || repair_write[s]) |-> !read_phase[s])
+    else $error("store write outside its write phase");
+  end
+
+  // WINDOW OF EVERY LAYER DURING THE FRAME
+  logic window_ok;
+
+  always_comb begin
+    logic [LogicalW-1:0] age;
+    window_ok = 1'b1;
+    for (int l = 0; l < NumLayers; l++) begin
+      for (int k = 0; k < ClosedMax; k++) begin
+        age = frame_seq[SeqW-1:SlotW] - closed_logical[l][k];
+        if (CountW'(k) < closed_count[l] && (age == '0 || age >= LogicalW'(WindowLen))) begin
+          window_ok = 1'b0;
+        end
+      end
+
+      // no future or own slot in the ping
+      if (ping_valid[l] && (ping_mask[l] >> frame_seq[SlotW-1:0]) != '0) begin
+        window_ok = 1'b0;
+      end
+    end
+  end
+
+  a_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_frame_q && table_idle && !begin_accept |-> window_ok)
+  else $error("a table holds a slot outside the causal window");
+
+  // BEGIN BOUND
+  a_begin_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      begin_accept |-> ##[1:BeginBound] table_idle)
+  else $error("begin took more than %0d cycles", BeginBound);
+
+endmodule
+
+bind lntl_kvpage lntl_kvpage_chk #(
+    .NumPages (NumPages),
+    .NumLayers(NumLayers),
+    .WindowLen(WindowLen)
+) u_kvpage_chk (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cmd_valid       (cmd.valid),
+    .cmd_ready       (cmd.ready),
+    .cmd_busy        (cmd.busy),
+    .cmd_op          (cmd.cmd.op),
+    .kvwr_ready      (kvwr.ready),
+    .key_valid       (key.valid),
+    .key_ready       (key.ready),
+    .key_data        (key.data),
+    .key_meta        (key.meta),
+    .value_valid     (value.valid),
+    .value_ready     (value.ready),
+    .value_data      (value.data),
+    .value_meta      (value.meta),
+    .abort           (abort.abort),
+    .idle            (abort.idle),
+    .log_valid       (events.log_valid),
+    .log_ready       (events.log_ready),
+    .log_rec         (events.log_rec),
+    .table_idle      (table_idle),
+    .closed_count    (closed_count),
+    .closed_page     (closed_page),
+    .closed_mask     (closed_mask),
+    .closed_logical  (u_table.closed_logical_q),
+    .ping_valid      (ping_valid),
+    .ping_page       (ping_page),
+    .ping_mask       (ping_mask),
+    .pong_valid      (pong_valid),
+    .pong_page       (pong_page),
+    .free            (u_table.free_q),
+    .retired         (u_table.retired_q),
+    .frame_seq       (frame_seq),
+    .pass_active     (pass_active_q),
+    .pass_layer      (pass_layer_q),
+    .read_phase      (read_phase),
+    .player_read     (player_read),
+    .player_read_page(player_read_page),
+    .player_read_line(player_read_line),
+    .fill_write      (fill_write),
+    .fill_page       (fill_page),
+    .repair_read     (repair_read),
+    .repair_write    (repair_write),
+    .store_req       (store_req),
+    .store_write     (store_write),
+    .store_page      (store_page),
+    .player_busy     (player_busy),
+    .key_fifo_count  (5'(u_key_pass.fifo_count_q)),
+    .value_fifo_count(5'(u_value_pass.fifo_count_q)),
+    .event_count     (5'(u_event.count_q)),
+    .writeback_count (4'(u_repair.queue_count_q))
+);
