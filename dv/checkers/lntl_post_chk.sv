@@ -1,0 +1,239 @@
+// Assertions bound into the post unit.
+module lntl_post_chk
+  import lntl_pkg::*;
+  import lntl_ctl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // CONTROL
+    input logic       reserve,
+    input seq_t       reserve_seq,
+    input logic       slot_free,
+    input logic       cmd_valid,
+    input logic       cmd_ready,
+    input post_cmd_t  cmd,
+    input post_done_t done,
+    input logic       handoff,
+    input logic       abort,
+
+    // OPERANDS AND RESULTS
+    input logic act_valid,
+    input logic act_ready,
+    input slice_t act_data,
+    input logic act_last,
+    input logic act_fin,
+    input logic proj_valid,
+    input logic proj_ready,
+    input logic gain_valid,
+    input logic gain_ready,
+    input logic kvwr_valid,
+    input logic kvwr_ready,
+    input logic [1:0] kvwr_layer,
+    input vec_t kvwr_key,
+    input vec_t kvwr_value,
+
+    // MASK STREAM
+    input slice_t          m_axis_tdata,
+    input logic   [SeqW:0] m_axis_tuser,
+    input logic            m_axis_tlast,
+    input logic            m_axis_tvalid,
+    input logic            m_axis_tready
+);
+
+  // SLOT MODEL
+  // Reserved frames in order, oldest at the read pointer; a frame leaves with its last beat.
+  seq_t order_q[2];
+  logic read_q;
+  logic write_q;
+  logic [1:0] used_q;
+  logic open_q;  // reserved slot not yet handed over
+  logic staged_q;  // mask written into the open slot
+  logic [1:0] beat_q;
+  logic frame_out;
+
+  assign frame_out = m_axis_tvalid && m_axis_tready && m_axis_tlast;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      read_q   <= 1'b0;
+      write_q  <= 1'b0;
+      used_q   <= '0;
+      open_q   <= 1'b0;
+      staged_q <= 1'b0;
+      beat_q   <= '0;
+    end else begin
+      used_q <= used_q + 2'(reserve) - 2'(frame_out);
+      if (reserve) begin
+        order_q[write_q] <= reserve_seq;
+        write_q <= !write_q;
+        open_q <= 1'b1;
+        staged_q <= 1'b0;
+      end
+      if (cmd_valid && cmd_ready && cmd.op == PostMask) begin
+        staged_q <= 1'b1;
+      end
+      if (abort) begin
+        staged_q <= 1'b0;
+      end
+      if (handoff) begin
+        open_q <= 1'b0;
+      end
+      if (frame_out) begin
+        read_q <= !read_q;
+      end
+      if (m_axis_tvalid && m_axis_tready) begin
+        beat_q <= beat_q + 1'b1;
+      end
+    end
+  end
+
+  // RESET
+  a_no_valid_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !m_axis_tvalid)
+  else $error("mask TVALID high in reset");
+
+  a_known_controls :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {m_axis_tvalid, slot_free, cmd_ready, done, act_valid, kvwr_valid, gain_ready}
+  ))
+  else $error("unknown control output");
+
+  // SLOTS
+  a_slots_within_two :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) used_q <= 2'd2)
+  else $error("more than two mask slots in use");
+
+  a_reserve_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reserve |-> slot_free && used_q < 2'd2)
+  else $error("slot reserved with none free");
+
+  a_free_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_free == (used_q < 2'd2))
+  else $error("slot_free disagrees with the slots in use");
+
+  a_one_open_frame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reserve |-> !open_q)
+  else $error("second slot reserved before the first was handed over");
+
+  a_mask_code_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid && cmd.op == PostMask |-> cmd.fallback || (cmd.fade >= 4'd1 && cmd.fade <= FadeFull))
+  else $error("network mask with a fade index outside 1 to 8");
+
+  a_act_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid && cmd.op == PostAct |-> cmd.last_row == 7'd63 ||
+      (cmd.last_row == 7'd127 && cmd.vec == VecH))
+  else $error("operand command with a row count other than 64, or 128 of h");
+
+  a_known_command :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_valid |-> !$isunknown(cmd))
+  else $error("post command with unknown fields");
+
+  a_handoff_staged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) handoff |-> open_q && staged_q)
+  else $error("handoff without a mask written into the reserved slot");
+
+  // MASK STREAM
+  a_mask_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tuser
+  ) && $stable(
+      m_axis_tlast
+  ))
+  else $error("mask beat changed before TREADY");
+
+  a_mask_tlast :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axis_tvalid |-> m_axis_tlast == (beat_q == 2'd3))
+  else $error("TLAST not on the fourth beat");
+
+  a_mask_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axis_tvalid |-> used_q != '0 && m_axis_tuser[SeqW-1:0] == order_q[read_q])
+  else $error("mask out of order or for no reserved frame");
+
+  a_mask_handed_over :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      open_q && used_q == 2'd1 |-> !m_axis_tvalid)
+  else $error("mask sent before its handoff");
+
+  // OPERAND STREAM AND OWN KEY
+  a_act_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      act_valid && !act_ready && !abort |=> (act_valid && $stable(
+      act_data
+  ) && $stable(
+      act_last
+  ) && $stable(
+      act_fin
+  )) || abort)
+  else $error("operand slice changed before it was accepted");
+
+  a_fin_is_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) act_valid && act_fin |-> act_last)
+  else $error("command end in the middle of a row");
+
+  a_kvwr_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kvwr_valid && !kvwr_ready && !abort |=> (kvwr_valid && $stable(
+      kvwr_layer
+  ) && $stable(
+      kvwr_key
+  ) && $stable(
+      kvwr_value
+  )) || abort)
+  else $error("own key and value changed before they were accepted");
+
+  a_results_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) proj_valid |-> proj_ready)
+  else $error("projection result stalled");
+
+  // COVER
+  c_mask_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) m_axis_tvalid && !m_axis_tready);
+  c_both_slots :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) used_q == 2'd2);
+  c_reserve_while_sending :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) reserve && m_axis_tvalid);
+  c_gain_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) gain_valid && !gain_ready);
+
+endmodule
+
+bind lntl_post lntl_post_chk u_post_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .reserve      (ctl.reserve),
+    .reserve_seq  (ctl.seq),
+    .slot_free    (ctl.slot_free),
+    .cmd_valid    (ctl.cmd_valid),
+    .cmd_ready    (ctl.cmd_ready),
+    .cmd          (ctl.cmd),
+    .done         (ctl.done),
+    .handoff      (ctl.handoff),
+    .abort        (ctl.frame_abort),
+    .act_valid    (act.valid),
+    .act_ready    (act.ready),
+    .act_data     (act.data),
+    .act_last     (act.last),
+    .act_fin      (act.fin),
+    .proj_valid   (proj.valid),
+    .proj_ready   (proj.ready),
+    .gain_valid   (gain.valid),
+    .gain_ready   (gain.ready),
+    .kvwr_valid   (kvwr.valid),
+    .kvwr_ready   (kvwr.ready),
+    .kvwr_layer   (kvwr.layer),
+    .kvwr_key     (kvwr.key),
+    .kvwr_value   (kvwr.value),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tuser (m_axis_tuser),
+    .m_axis_tlast (m_axis_tlast),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready)
+);
