@@ -10,8 +10,11 @@ PYTEST := python3 -m pytest -q -p no:cacheprovider
 
 UNIT_BENCHES := mac smax kvpage
 TOP_MODULES := test_top
+TOP_BENCH := lntl_attn
+COVERAGE_DIR = $(BUILD)/coverage
+COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
 
-.PHONY: ci lint lint-verilator lint-slang elab synth test test-model test-units test-top \
+.PHONY: ci lint lint-verilator lint-slang elab synth coverage test test-model test-units test-top \
         $(addprefix test-unit-,$(UNIT_BENCHES)) $(addprefix test-top-,$(TOP_MODULES)) clean
 
 ci: lint test elab
@@ -52,7 +55,26 @@ $(addprefix test-unit-,$(UNIT_BENCHES)): test-unit-%:
 test-top: $(addprefix test-top-,$(TOP_MODULES))
 
 $(addprefix test-top-,$(TOP_MODULES)): test-top-%:
-	$(SIM_COCOTB) $(BUILD)/top-$* lntl_attn $* $(ROOT)/dv/top dv/top/top.f
+	$(SIM_COCOTB) $(BUILD)/top-$* $(TOP_BENCH) $* $(ROOT)/dv/top dv/top/top.f
+
+# COVERAGE
+# Every bench runs even after a failure, so the report shows what was reached; the target then fails.
+coverage:
+	mkdir -p $(COVERAGE_DIR)
+	status=0; \
+	for unit in $(UNIT_BENCHES); do \
+	  $(COVERAGE_RUN) $(COVERAGE_DIR)/unit-$$unit tb_$$unit test_$$unit $(ROOT)/dv/units/$$unit \
+	    dv/units/$$unit/tb_$$unit.f || status=1; \
+	done; \
+	for module in $(TOP_MODULES); do \
+	  $(COVERAGE_RUN) $(COVERAGE_DIR)/top-$$module $(TOP_BENCH) $$module $(ROOT)/dv/top dv/top/top.f \
+	    $(COVERAGE_DIR)/top-model || status=1; \
+	done; \
+	python3 dv/coverage/report.py --rtl $(RTL_LIST) --exclude dv/coverage/exclusions.txt \
+	  --out $(COVERAGE_DIR)/report \
+	  $(foreach u,$(UNIT_BENCHES),$(COVERAGE_DIR)/unit-$(u)/coverage.dat) \
+	  $(foreach m,$(TOP_MODULES),$(COVERAGE_DIR)/top-$(m)/coverage.dat) || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)
