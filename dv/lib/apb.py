@@ -1,5 +1,3 @@
-"""APB4 requester for the control port."""
-
 from cocotb.triggers import Lock, RisingEdge
 
 

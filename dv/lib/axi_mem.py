@@ -1,5 +1,3 @@
-"""AXI4 read subordinate memory for the weight loader."""
-
 import collections
 import random
 
@@ -9,6 +7,7 @@ from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge
 BEAT_BYTES = 8
 SIZE_8_BYTES = 3
 BURST_INCR = 1
+CACHE_BUFFERABLE_MODIFIABLE = 0b0011
 RESP_OKAY = 0
 RESP_SLVERR = 2
 PAGE_BYTES = 4096
@@ -100,6 +99,10 @@ class AxiReadMemory:
             self.error(f"ARSIZE {burst.size}, expected {SIZE_8_BYTES}")
         if burst.burst != BURST_INCR:
             self.error(f"ARBURST {burst.burst}, expected INCR")
+        if burst.cache != CACHE_BUFFERABLE_MODIFIABLE or burst.prot != 0:
+            self.error(f"ARCACHE {burst.cache:#06b} ARPROT {burst.prot}, expected 0b0011 and 0")
+        if self.bursts and burst.id != self.bursts[0].id:
+            self.error(f"ARID {burst.id} differs from the first burst's {self.bursts[0].id}")
         if burst.addr % BEAT_BYTES:
             self.error(f"ARADDR {burst.addr:#x} not 8-byte aligned")
         if burst.addr % PAGE_BYTES + beats * BEAT_BYTES > PAGE_BYTES:

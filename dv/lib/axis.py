@@ -1,5 +1,3 @@
-"""AXI4-Stream feature source and mask sink with its monitor."""
-
 import collections
 import random
 

@@ -1,5 +1,3 @@
-"""Clock, reset and cycle bookkeeping for the top-level testbench."""
-
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotb.utils import get_sim_time

@@ -1,5 +1,3 @@
-"""Mask error in dB against the float32 model, with the window an error-free cache would hold."""
-
 import math
 
 import numpy as np

@@ -1,5 +1,3 @@
-"""Backdoor access to the weight and KV RAM simulation models for preload and error injection."""
-
 LINE_BITS = 256
 CHECK_BITS = 32
 WORD_BITS = 64

@@ -1,5 +1,3 @@
-"""Register offsets and fields, read from the C register header at the repository root."""
-
 import re
 from pathlib import Path
 

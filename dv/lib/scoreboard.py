@@ -1,5 +1,3 @@
-"""Mask scoreboard: every mask against the transaction-level model, one per input frame, in order."""
-
 import collections
 import copy
 import multiprocessing

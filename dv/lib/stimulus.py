@@ -1,5 +1,3 @@
-"""Test inputs for the top-level tests, read from the committed case files."""
-
 import os
 import random
 from pathlib import Path

@@ -1,5 +1,3 @@
-"""Top-level test environment: drivers, monitors, model and scoreboard around lntl_attn."""
-
 import logging
 import zlib
 

@@ -1,5 +1,3 @@
-"""Cycle watchdogs: a test fails once it runs past its cycle bound or stops making progress."""
-
 import cocotb
 from cocotb.triggers import Timer
 

@@ -1,5 +1,3 @@
-"""Top-level tests of the frame path: load, bit-exact masks, latency, utilization, backpressure."""
-
 import cocotb
 
 import stimulus
@@ -89,7 +87,8 @@ async def main(dut):
     measured = []
     for index, feat in enumerate(frames):
         seq = (first_seq + index) & 0xFFFF
-        if index >= 136 and index % 16 == 0:
+        # slot 15 gives the longest window (127 frames besides the own slot)
+        if index >= 136 and (seq % 16 == 15 or index % 48 == 0):
             measured.append(await measure_frame(env, seq, feat))
         else:
             env.send_frame(seq, feat)

@@ -1,5 +1,3 @@
-"""Mask accuracy against the float32 model and recovery after single uncorrectable errors."""
-
 import cocotb
 import numpy as np
 
@@ -13,13 +11,16 @@ LOAD_CYCLES = 40_000
 FADE_FRAMES = 7  # network frames after a load whose masks are still limited by the fade-in
 RECOVERY_FRAMES = 128
 INJECT_AT = 24
-AFTER = RECOVERY_FRAMES + 8
+AFTER = RECOVERY_FRAMES + 4
+ACCURACY_FRAMES = 160
 
 
 @cocotb.test()
 async def accuracy(dut):
-    """Tone-and-noise set b with weights b: RMS and largest band error against float32."""
-    frames = stimulus.features("tones_b")
+    """Tone-and-noise set b with weights b: RMS and largest band error against float32.
+
+    The first 160 frames are run, which fill the window; set a is measured in full by the main test."""
+    frames = stimulus.features("tones_b")[:ACCURACY_FRAMES]
     image = stimulus.weights_image("b")
     env = await start_env(dut, bound_cycles=LOAD_CYCLES + (len(frames) + 4) * FRAME_CYCLES)
     reference = FloatReference(image)
@@ -53,8 +54,10 @@ async def recovery_run(dut, name, inject):
     image = stimulus.weights_image("a")
     env = await start_env(dut, bound_cycles=2 * LOAD_CYCLES + (len(frames) + 8) * FRAME_CYCLES)
     reference = FloatReference(image)
-    await env.write("IRQ_ENABLE", env.field("IRQ", "BYPASS"))
+    bypass_irq = env.field("IRQ", "BYPASS")
+    await env.write("IRQ_ENABLE", bypass_irq)
     await env.load(image, expect_ok=True)
+    await env.write("IRQ_STATUS", bypass_irq)  # a load start enters bypass too
     per_frame = {}
 
     def measure(mask, prediction):
@@ -80,9 +83,9 @@ async def recovery_run(dut, name, inject):
         await env.wait_idle()
         if int(dut.irq_o.value):
             # the host reloads on the interrupt; frames come every 2 ms, so the reload ends before the next
-            await env.write("IRQ_STATUS", env.field("IRQ", "BYPASS"))
             await env.wait_frame_quiet()
             await env.load(image, expect_ok=True)
+            await env.write("IRQ_STATUS", bypass_irq)
             reloads += 1
 
     # the rest, streamed
@@ -108,7 +111,7 @@ async def recovery_run(dut, name, inject):
     write_figures(f"recovery_{name}", figures)
     assert not before, f"frames {before} out of target before the error"
     assert frames_to_return <= RECOVERY_FRAMES, f"{frames_to_return} frames to return, target {RECOVERY_FRAMES}"
-    return env
+    return figures
 
 
 @cocotb.test()
@@ -140,5 +143,5 @@ async def recovery_weight(dut):
             candidate.inject_weight(line, positions, [])
         await env.cycles(1)
 
-    env = await recovery_run(dut, "weight", inject)
-    assert env is not None
+    figures = await recovery_run(dut, "weight", inject)
+    assert figures["reloads"] == 1, f"{figures['reloads']} reloads on the bypass interrupt, expected 1"

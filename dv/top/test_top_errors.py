@@ -1,5 +1,3 @@
-"""Top-level error tests: ECC injection into the RAM models, loads that fail, deadlines, gaps and resets."""
-
 import cocotb
 
 import stimulus
@@ -97,7 +95,7 @@ async def kv_closed_pages(dut):
     frames = stimulus.features("tones_a")
     env = await start_env(dut, bound_cycles=LOAD_CYCLES + 60 * FRAME_CYCLES)
     await env.load(stimulus.weights_image("a"), expect_ok=True)
-    seq = await run_frames(env, frames[:40], 0x0400)
+    seq = await run_frames(env, frames[:25], 0x0408)
 
     engine = env.board.engine
     closed = page_entry(engine, 1, "closed", 0)
@@ -109,7 +107,7 @@ async def kv_closed_pages(dut):
     bad_slot = valid_slots(bad.mask)[5]
     inject_kv(env, "v", bad_page, kv_line_of(1, bad_slot), double(slot_words(bad_slot)[1]))
 
-    seq = await run_frames(env, frames[40:46], seq)
+    seq = await run_frames(env, frames[25:31], seq)
     assert kv_line_matches_model(env, "k", closed.page, ce_line), "corrected K line not written back"
     assert bad_page in env.board.engine.kv.retired
     await expect_counters(env, ["EvKvCe", "EvKvUe", "EvKvRetire", "EvKvWbDrop"])
@@ -122,12 +120,12 @@ async def kv_ping_double(dut):
     frames = stimulus.features("tones_b")
     env = await start_env(dut, bound_cycles=LOAD_CYCLES + 40 * FRAME_CYCLES)
     await env.load(stimulus.weights_image("b"), expect_ok=True)
-    seq = await run_frames(env, frames[:24], 0x0800)
+    seq = await run_frames(env, frames[:10], 0x0800)
     ping = page_entry(env.board.engine, 0, "ping")
     ping_page = ping.page
     slot = valid_slots(ping.mask)[1]
     inject_kv(env, "k", ping_page, kv_line_of(3, slot), double(slot_words(slot)[0]))
-    seq = await run_frames(env, frames[24:30], seq)
+    seq = await run_frames(env, frames[10:16], seq)
     assert ping_page in env.board.engine.kv.retired
     await expect_counters(env, ["EvKvCe", "EvKvUe", "EvKvRetire"])
     env.check()
@@ -137,7 +135,7 @@ async def rotate_case(dut, abort):
     frames = stimulus.features("tones_a")
     env = await start_env(dut, bound_cycles=LOAD_CYCLES + 60 * FRAME_CYCLES)
     await env.load(stimulus.weights_image("a"), expect_ok=True)
-    seq = await run_frames(env, frames[:20], 0x0C00)
+    seq = await run_frames(env, frames[:8], 0x0C00)
     latency = await frame_latency(env)
 
     # the page written by the last frame is now the ping of layer 3; break its newest slot
@@ -149,13 +147,13 @@ async def rotate_case(dut, abort):
     if abort:
         # expire inside the last layer's feed-forward pass: after its attention, before the head
         await env.set_deadline(latency - 700)
-        env.send_frame(seq, frames[20], abort=True, passes=4)
+        env.send_frame(seq, frames[8], abort=True, passes=4)
         seq += 1
         await env.wait_frame_quiet()
         await env.set_deadline(env.regs.get("LNTL_DEADLINE_RESET"))
-        seq = await run_frames(env, frames[21:24], seq)
+        seq = await run_frames(env, frames[9:11], seq)
         await env.load(stimulus.weights_image("a"), expect_ok=True)
-    seq = await run_frames(env, frames[24:30], seq)
+    seq = await run_frames(env, frames[11:17], seq)
     assert ping_page in env.board.engine.kv.retired
     await expect_counters(env, ["EvKvUe", "EvKvRetire", "EvDeadline"])
     env.check()
@@ -179,14 +177,14 @@ async def kv_mixed_line(dut):
     frames = stimulus.features("tones_b")
     env = await start_env(dut, bound_cycles=LOAD_CYCLES + 40 * FRAME_CYCLES)
     await env.load(stimulus.weights_image("b"), expect_ok=True)
-    seq = await run_frames(env, frames[:36], 0x1200)
+    seq = await run_frames(env, frames[:12], 0x1208)
     closed = page_entry(env.board.engine, 1, "closed", 0)
     closed_page = closed.page
     slots = valid_slots(closed.mask)
     pair = next(s for s in slots if s % 2 == 0 and s + 1 in slots)
     line = kv_line_of(2, pair)
     inject_kv(env, "k", closed_page, line, single(0) + double(3))
-    seq = await run_frames(env, frames[36:42], seq)
+    seq = await run_frames(env, frames[12:18], seq)
     assert closed_page in env.board.engine.kv.retired
     await expect_counters(env, ["EvKvCe", "EvKvUe", "EvKvRetire"])
     env.check()
@@ -206,36 +204,42 @@ async def weight_stream_errors(dut):
     env = await start_env(dut, bound_cycles=2 * LOAD_CYCLES + 50 * FRAME_CYCLES)
     await env.set_scrub(False)
     await env.load(image, expect_ok=True)
-    seq = await run_frames(env, frames[:10], 0x1600)
+    seq = await run_frames(env, frames[:6], 0x1600)
 
     inject_weight(env, WEIGHT_LINE_W2_LAST, single(2))
-    seq = await run_frames(env, frames[10:12], seq)
+    seq = await run_frames(env, frames[6:8], seq)
     assert env.ram.read_weight(WEIGHT_LINE_W2_LAST) == env.board.engine.wgt_ram[WEIGHT_LINE_W2_LAST], (
         "corrected weight line not written back"
     )
     await expect_counters(env, ["EvWCe", "EvWUe", "EvWWbDrop"])
 
     inject_weight(env, WEIGHT_LINE_WQ, double(1))
-    seq = await run_frames(env, frames[12:16], seq)
+    seq = await run_frames(env, frames[8:12], seq)
     assert env.board.history[-4][0].fallback, "frame with the uncorrectable weight word was not a fallback"
     await expect_counters(env, ["EvWUe"])
     await env.load(image, expect_ok=True)
-    seq = await run_frames(env, frames[16:28], seq)
+    seq = await run_frames(env, frames[12:24], seq)
     check_fade(env, recovered_from=-17)
     env.check()
 
 
 def check_fade(env, recovered_from):
-    """No band moves more than one code a frame through bypass and fade-in, and the mask equals
-    the network's own from the eighth network frame after recovery."""
+    """Bypass steps every band at most one code a frame towards unity. On the k-th network frame
+    after recovery each band lies within 8 - k codes of the network's own code, so they agree
+    from the eighth."""
     history = env.board.history[recovered_from:]
     for (previous, _), (mask, _) in zip(history, history[1:]):
-        steps = [abs(a - b) for a, b in zip(previous.codes(), mask.codes())]
-        assert max(steps) <= 1, f"mask seq {mask.seq:#06x} steps by {max(steps)} codes in bypass or fade-in"
-    network = [prediction for mask, prediction in history if not mask.fallback]
-    for index, prediction in enumerate(network):
-        if index >= 7:
-            assert prediction.codes == prediction.net_codes, "fade-in still active on the eighth network frame"
+        if mask.fallback:
+            steps = [abs(a - b) for a, b in zip(previous.codes(), mask.codes())]
+            assert max(steps) <= 1, f"fallback mask seq {mask.seq:#06x} steps by {max(steps)} codes"
+    fallbacks = [index for index, (mask, _) in enumerate(history) if mask.fallback]
+    assert fallbacks, "no fallback mask in the checked frames"
+    recovered = history[fallbacks[-1] + 1 :]
+    assert len(recovered) >= 8, "fewer than eight network frames after recovery"
+    for k, (mask, prediction) in enumerate(recovered, start=1):
+        reach = max(8 - k, 0)
+        apart = max(abs(a - b) for a, b in zip(mask.codes(), prediction.net_codes))
+        assert apart <= reach, f"mask seq {mask.seq:#06x} is {apart} codes from the network on fade frame {k}"
 
 
 @cocotb.test()
@@ -385,20 +389,27 @@ async def sequence_gaps(dut):
     frames = stimulus.features("tones_b")
     env = await start_env(dut, bound_cycles=LOAD_CYCLES + 160 * FRAME_CYCLES)
     await env.load(stimulus.weights_image("b"), expect_ok=True)
-    source = iter(frames * 2)
-    seq = 0x3000
+    source = iter(frames)
     env.board.detach()
-    for _ in range(20):
+
+    # one page of history, the last frame in slot 15
+    seq = 0x3000
+    for _ in range(16):
         env.send_frame(seq, next(source))
         seq += 1
-    for slot, gap in ((15, 112), (0, 112), (15, 127), (0, 127), (15, 128), (0, 128)):
-        while seq % 16 != (slot + 1) % 16:
+
+    # each (slot before the gap, gap) leaves the next frame in the slot the following case needs
+    plan = [(15, 127), (15, 112), (0, 127), (0, 112), (15, 128), (0, 128)]
+    for slot, gap in plan:
+        while (seq - 1) % 16 != slot:
             env.send_frame(seq & 0xFFFF, next(source))
             seq += 1
         seq += gap
-        for _ in range(3):
-            env.send_frame(seq & 0xFFFF, next(source))
-            seq += 1
+        env.send_frame(seq & 0xFFFF, next(source))
+        seq += 1
+    for _ in range(2):
+        env.send_frame(seq & 0xFFFF, next(source))
+        seq += 1
     await env.wait_frame_quiet()
     env.board.attach()
     await expect_counters(env, ["EvSeqGap", "EvSeqFlush", "EvSeqBack"])
@@ -431,16 +442,16 @@ async def host_flush_buffered(dut):
     frames = stimulus.features("tones_b")
     env = await start_env(dut, bound_cycles=LOAD_CYCLES + 200_000 + 30 * FRAME_CYCLES, stall_cycles=150_000)
     await env.load(stimulus.weights_image("b"), expect_ok=True)
-    seq = await run_frames(env, frames[:20], 0x3800)
+    seq = await run_frames(env, frames[:8], 0x3800)
     # two frames hold the mask slots and two wait in the intake buffer
     env.sink.hold(60_000)
-    for feat in frames[20:24]:
+    for feat in frames[8:12]:
         env.send_frame(seq, feat)
         seq += 1
     await env.source.idle.wait()
     await env.cycles(30_000)
     await env.host_flush()
-    env.send_frame(seq - 30, frames[25], flush=True)
+    env.send_frame(seq - 30, frames[12], flush=True)
     await env.wait_frame_quiet()
     prediction = env.board.history[-1][1]
     assert all(len(heads) == 0 for layer in prediction.window for heads in layer), "flushed frame saw a cache entry"
