@@ -92,6 +92,10 @@ def parse_paths(path, count):
         start = one(r"^Startpoint ([^\s,]+)", block, "paths.txt")
         arrival = one(r"^\s+(-?[\d.]+)\s+arrival at ", block, "paths.txt")
         stages = len(re.findall(r"^\s+[\d.]+\s+[\d.]+ [v^]", block, re.MULTILINE))
+        one(r"^\s+(-?[\d.]+)\s+required$", block, "paths.txt")
+        closing = one(r"^\s+(-?[\d.]+)\s+slack\b", block, "paths.txt")
+        if abs(float(closing) - float(slack)) > 0.01 or stages == 0:
+            raise ReportError(f"paths.txt: the path to {end} is incomplete")
         paths.append(
             {"start": start, "end": end, "slack_ps": float(slack), "arrival_ps": float(arrival), "cells": stages}
         )
