@@ -1,6 +1,7 @@
 """Unit tests of lntl_kvpage against the KV cache of the transaction-level model."""
 
 import collections
+import copy
 import random
 
 import cocotb
@@ -46,6 +47,7 @@ class KvBench:
         self.log_drops = 0
         self.records = []
         self.log_stall = None
+        self.sent = 0
 
         # page state at command acceptance, for the RAM access checks
         self.snapshots = collections.deque()
@@ -288,6 +290,7 @@ class KvBench:
         self.snapshots.append((op, set(model.free), reads, writes))
 
     def send(self, op, seq=0, flush=False, layer=0):
+        self.sent += 1
         self.cmd.put({"op": op, "seq": seq, "flush": int(flush), "layer": layer})
 
     async def wait_accepted(self, limit=PASS_TIMEOUT):
@@ -384,7 +387,31 @@ class KvBench:
         self.k_expected.clear()
         self.v_expected.clear()
 
-    async def frame(self, seq, flush=False, mode="normal", abort_layer=None, kvwr_first=None, first_cycle=False):
+    async def abort_commands(self):
+        """Abort with commands possibly still offered; returns how many of them were dropped."""
+        dut = self.dut
+        dut.abort_pulse.value = 1
+        await RisingEdge(self.clk)
+        dut.abort_pulse.value = 0
+        self.abort_cycle = self.key.cycle()
+        for unit in (self.cmd, self.kvwr):
+            unit.flush()
+        for _ in range(2):
+            await RisingEdge(self.clk)
+        dropped = self.sent - len(self.cmd_fire.cycles)
+        self.sent -= dropped
+        for _ in range(dropped):
+            self.snapshots.pop()
+        for _ in range(IDLE_BOUND):
+            if read_int(dut.idle):
+                break
+            await RisingEdge(self.clk)
+        else:
+            raise AssertionError(f"idle not asserted within {IDLE_BOUND} cycles of an abort")
+        return dropped
+
+    async def frame(self, seq, flush=False, mode="normal", abort_layer=None, kvwr_first=None, first_cycle=False,
+                    after_pass=None):
         """One frame: begin, passes, then commit or skip."""
         self.model.begin(seq, flush)
         self.model.check()
@@ -404,6 +431,8 @@ class KvBench:
                 await self.run_pass(layer, order, abort_after=self.rng.randint(0, 200))
                 break
             await self.run_pass(layer, order)
+            if after_pass is not None:
+                await after_pass(layer)
         else:
             self.model.commit()
             self.snapshot(OP_COMMIT)
@@ -869,3 +898,98 @@ async def test_write_back_overflow(dut):
         await bench.wait_quiet()
     dut._log.info("write-backs dropped in the model: %d", bench.model.counters["EvKvWbDrop"])
     await bench.finish(check_events=True)
+
+
+@cocotb.test()
+async def test_write_back_finds_ue(dut):
+    """A corrected word in a closed page turns uncorrectable before its write-back re-read."""
+    bench = KvBench(dut, 18)
+    await bench.start()
+    rng = bench.rng
+    seq = rng.randint(0, 65535)
+    for index in range(40):
+        await bench.frame(seq, flush=index == 0)
+        seq = (seq + 1) % 65536
+    for trial in range(4):
+        await bench.wait_quiet()
+        closed = [item for item in live_pages(bench.model) if not item[3]]
+        layer, page, mask, _ = rng.choice(closed)
+        slot = rng.choice([s for s in range(16) if mask >> s & 1])
+        line = rng.randint(0, 3) * 8 + slot // 2
+        half = rng.choice("kv")
+        word = 2 * (slot % 2) + rng.randint(0, 1)
+        first, second = rng.sample(range(64), 2)
+        bench.inject(half, page, line, data_bits=[64 * word + first])
+
+        async def second_flip(done_layer, layer=layer, half=half, page=page, line=line, bit=64 * word + second):
+            if done_layer == layer:
+                bench.inject(half, page, line, data_bits=[bit])
+
+        await bench.frame(seq, after_pass=second_flip)
+        seq = (seq + 1) % 65536
+        for _ in range(4):
+            await bench.frame(seq)
+            seq = (seq + 1) % 65536
+    dut._log.info("retired pages: %s", sorted(bench.model.retired))
+    await bench.finish(check_events=True)
+
+
+@cocotb.test()
+async def test_abort_around_transactions(dut):
+    """Abort during a begin, during frame-end work, and with a begin still waiting: no transaction is cut."""
+    bench = KvBench(dut, 19)
+    await bench.start()
+    rng = bench.rng
+    seq = rng.randint(0, 65535)
+    for index in range(30):
+        await bench.frame(seq, flush=index == 0)
+        seq = (seq + 1) % 65536
+    for trial in range(24):
+        case = trial % 3
+        await bench.wait_quiet()
+        if rng.random() < 0.5:
+            await inject_random(bench, double=True)
+        if case == 0:
+            # abort while the begin runs
+            bench.model.begin(seq, False)
+            bench.snapshot(OP_BEGIN)
+            bench.send(OP_BEGIN, seq=seq)
+            await bench.wait_command_taken()
+            for _ in range(rng.randint(0, 3)):
+                await RisingEdge(bench.clk)
+            await bench.abort_commands()
+            bench.model.skip()
+            bench.snapshot(OP_SKIP)
+            bench.send(OP_SKIP)
+        elif case == 1:
+            # abort during the frame-end work after a commit or a skip
+            await bench.frame(seq, mode="fallback" if rng.random() < 0.3 else "normal")
+            await bench.wait_command_taken()
+            for _ in range(rng.randint(0, 6)):
+                await RisingEdge(bench.clk)
+            await bench.abort_commands()
+        else:
+            # the next begin offered behind the commit, abort when the commit is taken
+            await bench.frame(seq)
+            seq = (seq + 1) % 65536
+            saved = copy.deepcopy(bench.model)
+            bench.model.begin(seq, False)
+            bench.snapshot(OP_BEGIN)
+            bench.send(OP_BEGIN, seq=seq)
+            for _ in range(PASS_TIMEOUT):
+                if bench.cmd.pending() <= 1:
+                    break
+                await RisingEdge(bench.clk)
+            dropped = await bench.abort_commands()
+            if dropped:
+                bench.model = saved
+            else:
+                bench.model.skip()
+                bench.snapshot(OP_SKIP)
+                bench.send(OP_SKIP)
+            dut._log.info("begin behind the commit %s", "dropped by the abort" if dropped else "taken")
+        bench.model.check()
+        seq = (seq + 1) % 65536
+        await bench.frame(seq)
+        seq = (seq + 1) % 65536
+    await bench.finish()
