@@ -993,3 +993,31 @@ async def test_abort_around_transactions(dut):
         await bench.frame(seq)
         seq = (seq + 1) % 65536
     await bench.finish()
+
+
+@cocotb.test()
+async def test_gap_bound(dut):
+    """Gaps of 112, 127 and 128 frames after slots 0 and 15 with every window page present."""
+    bench = KvBench(dut, 20)
+    await bench.start()
+    bench.throttle_all(0.2)
+    rng = bench.rng
+    base = 16 * rng.randint(0, 4095)
+    first = True
+    for slot in (0, 15):
+        for gap in (112, 127, 128):
+            # one frame in each of nine logical pages: seven closed pages and the ping
+            seq = base + slot
+            for _ in range(9):
+                await bench.frame(seq % 65536, flush=first)
+                first = False
+                seq += 16
+            seq -= 16
+            dut._log.info("slot %d, gap %d: pages in use %d", slot, gap, len(bench.model.pages_in_use()))
+            seq += gap + 1
+            await bench.frame(seq % 65536, flush=gap >= 128)
+            for _ in range(3):
+                seq += 1
+                await bench.frame(seq % 65536)
+            base = (seq + 16) // 16 * 16
+    await bench.finish()
