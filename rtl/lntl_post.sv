@@ -63,7 +63,7 @@ module lntl_post
     endcase
   end
 
-  assign cmd_fire = ctl.cmd_valid && ctl.cmd_ready;
+  assign cmd_fire = ctl.cmd_valid && ctl.cmd_ready && !ctl.frame_abort;
 
   // OPERAND STREAM
   act_vec_e act_vec_q[ActDepth];

@@ -68,6 +68,7 @@ module lntl_seq
   logic abort_now;
   logic wait_ok;
   logic issue;
+  logic offering;
   logic step_fire;
   logic end_fire;
   logic dispatch;
@@ -115,18 +116,22 @@ module lntl_seq
     endcase
   end
 
+  // An offer stays up through the abort cycle and drops after it, so that a receiver
+  // only sees a command withdrawn once it has seen the abort. The KV cache does not
+  // gate its ready with the abort, so its offer drops in the abort cycle itself.
   assign running = state_q == SeqRun;
   assign issue = running && wait_ok;
+  assign offering = (running || state_q == SeqAbort) && wait_ok;
 
-  assign wgt_cmd.valid = issue && step_q.unit == StepWgt;
+  assign wgt_cmd.valid = offering && step_q.unit == StepWgt;
   assign wgt_cmd.cmd.line = step_q.line + (step_q.in_layer ? layer_base_q : '0);
   assign wgt_cmd.cmd.count = step_q.count;
   assign wgt_cmd.cmd.dest = step_q.wdest;
 
-  assign mac_cmd.valid = issue && step_q.unit == StepMac;
+  assign mac_cmd.valid = offering && step_q.unit == StepMac;
   assign mac_cmd.cmd = step_q.mac;
 
-  assign post_ctl.cmd_valid = issue && step_q.unit == StepPost;
+  assign post_ctl.cmd_valid = offering && step_q.unit == StepPost;
   always_comb begin
     post_ctl.cmd = step_q.post;
     post_ctl.cmd.layer = layer_q;

@@ -104,19 +104,20 @@ module lntl_seq_chk
   else $error("unknown control output");
 
   // HANDSHAKES
-  // A command may only be withdrawn by the abort pulse, which every receiver sees.
+  // Commands are withdrawn in the cycle after the abort pulse. The KV command is
+  // withdrawn in the abort cycle itself.
   a_wgt_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wgt_valid && !wgt_ready |=> (wgt_valid && $stable(
+      wgt_valid && !wgt_ready && !abort |=> wgt_valid && $stable(
       wgt_cmd
-  )) || abort)
+  ))
   else $error("weight command changed before it was accepted");
 
   a_mac_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mac_valid && !mac_ready |=> (mac_valid && $stable(
+      mac_valid && !mac_ready && !abort |=> mac_valid && $stable(
       mac_cmd
-  )) || abort)
+  ))
   else $error("MAC command changed before it was accepted");
 
   a_kv_held :
@@ -126,11 +127,15 @@ module lntl_seq_chk
   )) || abort)
   else $error("KV command changed before it was accepted");
 
+  a_no_kv_in_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort |-> !kv_valid)
+  else $error("KV command offered in the abort cycle");
+
   a_post_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      post_valid && !post_ready |=> (post_valid && $stable(
+      post_valid && !post_ready && !abort |=> post_valid && $stable(
       post_cmd
-  )) || abort)
+  ))
   else $error("post command changed before it was accepted");
 
   a_log_held :
