@@ -526,3 +526,22 @@ async def test_reset_offer_during_reset(dut):
     bench = MacBench(dut, 909)
     await bench.start()
     await reset_trials(bench, offer_in_reset=True)
+
+
+@cocotb.test()
+async def test_soak(dut):
+    """Long random mix of commands with stall patterns changing between groups."""
+    bench = MacBench(dut, 1001)
+    await bench.start()
+    rng = bench.rng
+    for group in range(20):
+        bench.set_q(random_q(rng))
+        for unit in (bench.cmd, bench.wgt, bench.act, bench.key, bench.proj, bench.score):
+            unit.throttle.set(rng.choice((0.0, 0.1, 0.3, 0.6)), rng.choice((1, 4, 16)))
+        for _ in range(rng.randint(4, 12)):
+            if rng.random() < 0.6:
+                bench.proj_command(rng.randint(1, 16), rng.choice((4, 8)), repeat_b=rng.random() < 0.5)
+            else:
+                bench.score_command(rng.randint(0, 3), rng.randint(1, 129), ok_rate=rng.random())
+        await bench.drain()
+    await bench.finish()

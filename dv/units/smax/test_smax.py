@@ -445,3 +445,21 @@ async def test_reset_offer_during_reset(dut):
     bench = SmaxBench(dut, 99)
     await bench.start()
     await reset_trials(bench, offer_in_reset=True)
+
+
+@cocotb.test()
+async def test_soak(dut):
+    """Many layers of four heads with stall patterns changing between layers."""
+    bench = SmaxBench(dut, 1002)
+    await bench.start()
+    rng = bench.rng
+    for layer in range(16):
+        for unit in (bench.score, bench.value, bench.ovec):
+            unit.throttle.set(rng.choice((0.0, 0.1, 0.3, 0.6)), rng.choice((1, 4, 16, 40)))
+        for head in range(4):
+            blocks = page_blocks(rng, ue_rate=rng.choice((0.0, 0.05, 0.3))) if rng.random() < 0.7 \
+                else random_blocks(rng)
+            bench.head_pass(head, blocks)
+        if rng.random() < 0.3:
+            await bench.drain()
+    await bench.finish()
