@@ -1021,3 +1021,33 @@ async def test_gap_bound(dut):
                 await bench.frame(seq % 65536)
             base = (seq + 16) // 16 * 16
     await bench.finish()
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Gaps, flushes, fallback and aborted frames, single- and double-bit errors, all mixed."""
+    bench = KvBench(dut, 21)
+    await bench.start()
+    rng = bench.rng
+    seq = rng.randint(0, 65535)
+    flush = True
+    clean = False  # a full frame has read and repaired every injected word since the last injection
+    for index in range(90):
+        bench.throttle_all(rng.choice((0.0, 0.2, 0.5)), rng.choice((2, 8, 20)))
+        if index > 8 and rng.random() < 0.3:
+            await bench.wait_quiet()
+            for _ in range(rng.randint(1, 3)):
+                await inject_random(bench, double=rng.random() < 0.3, invalid=rng.random() < 0.2)
+            clean = False
+        pick = rng.random()
+        if pick < 0.15:
+            await bench.frame(seq, flush=flush, mode="fallback")
+        elif pick < 0.25 and clean:
+            # aborted passes only over error-free pages, so that the unit and the model read the same words
+            await bench.frame(seq, flush=flush, mode="abort", abort_layer=rng.randint(0, 3))
+            await bench.wait_quiet()
+        else:
+            await bench.frame(seq, flush=flush or rng.random() < 0.02)
+            clean = True
+        seq, flush = next_seq(rng, seq, gap_rate=0.08)
+    await bench.finish()
