@@ -159,6 +159,10 @@ def main():
     text.append(row("total", total["lines_hit"], total["lines"], total["branches_hit"], total["branches"]))
     verdict = "PASS" if line_total >= TARGET and branch_total >= TARGET else "FAIL"
     text.append(f"{verdict}: line {line_total:.1f}%, branch {branch_total:.1f}%, target {TARGET:.0f}% each")
+    text.append("")
+    for data_file in args.data:
+        timing = data_file.parent / "time.txt"
+        text.append(timing.read_text().strip() if timing.exists() else f"{data_file.parent.name}: no run time recorded")
     (args.out / "summary.txt").write_text("\n".join(text) + "\n")
     (args.out / "summary.json").write_text(
         json.dumps({"files": rows, "total": total, "line_percent": line_total, "branch_percent": branch_total}, indent=2)
