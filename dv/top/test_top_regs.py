@@ -4,8 +4,10 @@ import zlib
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
+import lntl_model
 import stimulus
 from axis import BEATS, Beat, feature_beat_data, frame_beats, padded_features
+from ram_access import kv_line_of, word_bit
 from top_env import LOAD_BASE, start_env
 
 FRAME_CYCLES = 13_000
@@ -699,7 +701,10 @@ async def error_log(dut):
              "STRAY_R": "EvStrayR"}
     assert model_kinds == [names[kind] for kind, _, _ in expected], f"model log {model_kinds}"
 
-    # LOG_DATA0 alone does not pop
+    # LOG_DATA0 alone does not pop, and a write to either word is refused without a pop
+    for name in ("LOG_DATA0", "LOG_DATA1"):
+        _, error = await apb(env, env.reg(name), True, 0xFFFF_FFFF)
+        assert error, f"no PSLVERR on a write to {name}"
     first0 = await read(env, "LOG_DATA0")
     assert await read(env, "LOG_DATA0") == first0
     assert await read(env, "LOG_COUNT") == len(expected)
@@ -797,6 +802,75 @@ async def error_log(dut):
     assert await read(env, "LOG_COUNT") == 16
     await expect_counters(env, ["EvStrayR", "EvFrameBad", "EvSeqGap", "EvSeqFlush", "EvSeqBack"])
     env.check()
+
+
+@cocotb.test()
+async def error_log_ecc_records(dut):
+    """Records of a corrected KV word in a ping and of a corrected weight word in one frame: layer, word,
+    location and sequence number against the model."""
+    env = await start_env(dut, bound_cycles=LOAD_CYCLES + 8 * FRAME_CYCLES)
+    image = stimulus.weights_image("a")
+    features = stimulus.features("tones_a")
+    await env.load(image, expect_ok=True)
+    for index in range(3):
+        env.send_frame(0x0400 + index, features[index])
+    await env.wait_frame_quiet()
+    await empty_log(env)
+    env.board.settle()
+    engine = env.board.engine
+    logged = len(engine.log)
+
+    # K word 3 (slot 1) of head 3 in the ping of layer 2
+    layer, head, slot, word = 2, 3, 1, 3
+    ping = engine.kv.tables[layer].ping
+    assert ping is not None and ping.mask >> slot & 1, "layer 2 has no ping holding slot 1"
+    line = kv_line_of(head, slot)
+    env.ram.flip_kv("k", ping.page, line, [word_bit(word, 17)])
+    for candidate in env.board.candidates:
+        candidate.inject_kv("k", ping.page, line, [word_bit(word, 17)], [])
+
+    # weight word 2 of a Wq row of layer 2
+    weight_line = lntl_model.LAYER_BASE + layer * lntl_model.LAYER_LINES + lntl_model.OFF_WQ + 40
+    env.ram.flip_weight(weight_line, [word_bit(2, 9)])
+    for candidate in env.board.candidates:
+        candidate.inject_weight(weight_line, [word_bit(2, 9)], [])
+
+    env.send_frame(0x0403, features[3])
+    await env.wait_frame_quiet()
+    env.board.settle()
+    model_records = engine.log[logged:]
+    env.log.info("model records: %s", model_records)
+    records = [record_fields(env, *r) for r in await empty_log(env)]
+    env.log.info("log records: %s", records)
+    await expect_counters(env)
+
+    expected = []
+    for kind, model_layer, page, _half, model_line, model_word, seq in model_records:
+        if kind == "EvKvCe":
+            record = expected_record(env, "KV_CE", page << 5 | model_line, seq)
+            record["layer"] = model_layer
+        elif kind == "EvWCe":
+            record = expected_record(env, "W_CE", model_line, seq)
+        else:
+            raise AssertionError(f"unexpected model record {kind}")
+        record["word"] = model_word
+        expected.append(record)
+    assert sorted(r["kind"] for r in expected) == [env.regs.get("LNTL_EV_KV_CE"), env.regs.get("LNTL_EV_W_CE")]
+    key = lambda record: (record["kind"], record["where"])  # noqa: E731
+    weight_layers = [r.pop("layer") for r in records if r["kind"] == env.regs.get("LNTL_EV_W_CE")]
+    for record in expected:
+        if record["kind"] == env.regs.get("LNTL_EV_W_CE"):
+            del record["layer"]
+    assert sorted(records, key=key) == sorted(expected, key=key), (
+        f"records {records}, expected {expected} (model records {model_records})"
+    )
+    env.check()
+
+    # LAYER of a weight record: the layer whose section holds the line, as the field's definition reads
+    assert weight_layers == [lntl_model.line_layer(weight_line)], (
+        f"W_CE record of weight line {weight_line} (layer {lntl_model.line_layer(weight_line)}) has LAYER "
+        f"{weight_layers}"
+    )
 
 
 # WEIGHT LOAD, STATUS AND PERFORMANCE
@@ -963,9 +1037,22 @@ async def load_status_and_performance(dut):
     got = await read(env, "IRQ_STATUS")
     expect(got == irq["FRAME"], f"IRQ_STATUS {got:#x} after network frames")
 
-    # a new load enters bypass: BYPASS rises
-    env.memory.fetched.clear()
+    # LOAD during a frame waits for its mask; the load start enters bypass, so BYPASS rises
+    item = env.send_frame(0x0706, features[6])
+    await item.done.wait()
+    await env.cycles(200)
     await start_load(env, image, crc)
+    seen = collections.Counter()
+    while True:
+        status = await read(env, "STATUS")
+        frame_busy = bool(status & st["FRAME_BUSY"])
+        seen[(frame_busy, status & (st["LOAD_PENDING"] | st["LOAD_BUSY"] | st["BYPASS"]))] += 1
+        if not frame_busy:
+            break
+        await env.cycles(64)
+    env.log.info("STATUS while a frame ran after LOAD (FRAME_BUSY, other bits): %s", dict(seen))
+    expect(all(bits == st["LOAD_PENDING"] for (busy, bits) in seen if busy),
+           f"STATUS while the frame ran: only LOAD_PENDING expected among load and bypass bits, {dict(seen)}")
     status, ok = await finish_load(env, image, crc)
     got = await read(env, "IRQ_STATUS")
     expect(got & irq["BYPASS"], f"IRQ_STATUS {got:#x} after bypass was entered by a load start")
