@@ -3,7 +3,7 @@ import cocotb
 import stimulus
 from mask_accuracy import MAX_TARGET_DB, RMS_TARGET_DB, FloatReference, frame_error, mask_db, set_error
 from axis import padded_features
-from top_env import start_env, write_figures
+from top_env import LOAD_BASE, start_env, write_figures
 
 FRAME_CYCLES = 13_000  # bound per frame for the test watchdogs, above the 11,500-cycle budget
 LOAD_CYCLES = 40_000
@@ -34,6 +34,21 @@ async def smoke(dut):
     await env.load(stimulus.weights_image("a"), expect_ok=True)
     for index, feat in enumerate(stimulus.features("tones_a")[:6]):
         env.send_frame(0x100 + index, feat)
+    await env.wait_idle()
+    env.check()
+
+
+@cocotb.test()
+async def load_across_4k(dut):
+    """A load from an address 32 bytes below a 4 KiB boundary, with a slow and stalling memory."""
+    env = await start_env(dut, bound_cycles=2 * LOAD_CYCLES + 6 * FRAME_CYCLES)
+    env.memory.latency = 30
+    env.memory.ar_ready_probability = 0.3
+    env.memory.r_gap_probability = 0.3
+    await env.load(stimulus.weights_image("b"), base=LOAD_BASE + 0x1000 - 32, expect_ok=True)
+    assert all(burst.addr % 4096 + 8 * (burst.len + 1) <= 4096 for burst in env.memory.bursts)
+    for index, feat in enumerate(stimulus.features("tones_b")[:3]):
+        env.send_frame(0x0700 + index, feat)
     await env.wait_idle()
     env.check()
 
