@@ -112,10 +112,13 @@ module lntl_kv_pass
   always_comb begin
     cursor_mask = '0;
     cursor_page = ping_page_i;
-    if (cursor_closed) begin
-      cursor_mask = closed_mask_i[cursor_q[CountW-1:0]];
-      cursor_page = closed_page_i[cursor_q[CountW-1:0]];
-    end else if (cursor_q == CursorPing && ping_valid_i) begin
+    for (int k = 0; k < ClosedMax; k++) begin
+      if (cursor_closed && cursor_q == (CountW + 1)'(k)) begin
+        cursor_mask = closed_mask_i[k];
+        cursor_page = closed_page_i[k];
+      end
+    end
+    if (cursor_q == CursorPing && ping_valid_i) begin
       cursor_mask = ping_mask_i;
     end
   end

@@ -230,6 +230,11 @@ module lntl_kv_repair
     end
   end
 
+  // index padded to a power of two, so that no read passes the end
+  logic [2**PageW-1:0] bad_padded;
+
+  assign bad_padded = (2 ** PageW)'(bad_i);
+
   // SEQUENCE
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -261,7 +266,7 @@ module lntl_kv_repair
             state_q <= StIdle;
           end else begin
             entry_q <= queue_q[queue_read_q];
-            if (!bad_i[queue_q[queue_read_q].page]) begin
+            if (!bad_padded[queue_q[queue_read_q].page]) begin
               state_q <= StRead;
             end
           end

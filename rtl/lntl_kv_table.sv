@@ -178,6 +178,13 @@ module lntl_kv_table
     end
   end
 
+  // index padded to a power of two, so that no read passes the end
+  logic [2**PageW-1:0] bad_padded;
+  logic ping_bad;
+
+  assign bad_padded = (2 ** PageW)'(bad_q);
+  assign ping_bad   = bad_padded[ping_page_q[layer_q]];
+
   // POOL OPERATIONS
   logic release_en;
   logic [PageW-1:0] release_page;
@@ -210,9 +217,9 @@ module lntl_kv_table
         release_page = head_page;
       end
       StCommit: begin
-        release_en = pong_valid_q[layer_q] && ping_valid_q[layer_q] && !bad_q[ping_page_q[layer_q]];
+        release_en = pong_valid_q[layer_q] && ping_valid_q[layer_q] && !ping_bad;
         release_page = ping_page_q[layer_q];
-        retire_en = pong_valid_q[layer_q] && ping_valid_q[layer_q] && bad_q[ping_page_q[layer_q]];
+        retire_en = pong_valid_q[layer_q] && ping_valid_q[layer_q] && ping_bad;
         retire_page = ping_page_q[layer_q];
       end
       StSkip: begin
@@ -422,8 +429,11 @@ module lntl_kv_table
             if (ref_ping_q) begin
               ping_mask_q[ref_layer_q] <= ping_mask_q[ref_layer_q] & ~copy_ue_i;
             end else begin
-              closed_mask_q[ref_layer_q][ref_index_q] <=
-                  closed_mask_q[ref_layer_q][ref_index_q] & ~copy_ue_i;
+              for (int k = 0; k < ClosedMax; k++) begin
+                if (ref_index_q == CountW'(k)) begin
+                  closed_mask_q[ref_layer_q][k] <= closed_mask_q[ref_layer_q][k] & ~copy_ue_i;
+                end
+              end
             end
           end
         end
@@ -448,7 +458,14 @@ module lntl_kv_table
   assign copy_start_o = state_q == StRetire && alloc_en;
   assign copy_source_o = bad_page;
   assign copy_target_o = alloc_page;
-  assign copy_mask_o = ref_ping ? ping_mask_q[ref_layer] : closed_mask_q[ref_layer][ref_index];
+  always_comb begin
+    copy_mask_o = ping_mask_q[ref_layer];
+    for (int k = 0; k < ClosedMax; k++) begin
+      if (!ref_ping && ref_index == CountW'(k)) begin
+        copy_mask_o = closed_mask_q[ref_layer][k];
+      end
+    end
+  end
 
   assign retire_o = retire_en;
   assign retire_page_o = retire_page;

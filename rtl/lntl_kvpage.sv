@@ -23,13 +23,13 @@ module lntl_kvpage
 );
 
   localparam int unsigned BankW = PageW - $clog2(PagesPerBank);
-  localparam int unsigned KeyOkDepth = 64;
+  localparam int unsigned KeyOkDepth = 128;
   localparam int unsigned KeyOkCountW = $clog2(KeyOkDepth + 1);
   localparam int unsigned StoreK = 0;
   localparam int unsigned StoreV = 1;
 
   // STORE PHASE
-  // K reads on even cycles and V reads on odd cycles; each store writes in the other phase.
+  // K reads in even cycles and V in odd ones. Each store writes in the cycles it does not read.
   logic phase_q;
   logic [1:0] read_phase;
 
@@ -183,6 +183,43 @@ module lntl_kvpage
       .retire_layer_o   (retire_layer)
   );
 
+  // PASS LAYER VIEW
+  // The tables rest during a pass, so the pass layer's entries are registered when the command is
+  // taken. This keeps the layer multiplexer out of the read address path to the macros.
+  logic [CountW-1:0] view_count_q;
+  logic [ClosedMax-1:0][PageW-1:0] view_page_q;
+  logic [ClosedMax-1:0][PageSlots-1:0] view_mask_q;
+  logic view_ping_valid_q;
+  logic [PageW-1:0] view_ping_page_q;
+  logic [PageSlots-1:0] view_ping_mask_q;
+  logic view_pong_valid_q;
+  logic [PageW-1:0] view_pong_page_q;
+  logic [LayerW-1:0] cmd_layer;
+
+  assign cmd_layer = LayerW'(cmd.cmd.layer);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      view_count_q <= '0;
+      view_page_q <= '0;
+      view_mask_q <= '0;
+      view_ping_valid_q <= 1'b0;
+      view_ping_page_q <= '0;
+      view_ping_mask_q <= '0;
+      view_pong_valid_q <= 1'b0;
+      view_pong_page_q <= '0;
+    end else if (accept && cmd.cmd.op == KvPass) begin
+      view_count_q <= closed_count[cmd_layer];
+      view_page_q <= closed_page[cmd_layer];
+      view_mask_q <= closed_mask[cmd_layer];
+      view_ping_valid_q <= ping_valid[cmd_layer];
+      view_ping_page_q <= ping_page[cmd_layer];
+      view_ping_mask_q <= ping_mask[cmd_layer];
+      view_pong_valid_q <= pong_valid[cmd_layer];
+      view_pong_page_q <= pong_page[cmd_layer];
+    end
+  end
+
   // STORE PORTS
   logic [1:0] player_read;
   logic [1:0][PageW-1:0] player_read_page;
@@ -261,7 +298,7 @@ module lntl_kvpage
   // DECODE, ONE STAGE AFTER THE MACRO REGISTER
   for (genvar s = 0; s < 2; s++) begin : g_store
     logic read_q;
-    logic [BankW-1:0] bank_q;
+    logic [NumBanks-1:0] bank_q;  // one-hot
     ecc_line_t raw;
     logic [LineW-1:0] decoded;
     logic [WordsPerLine-1:0] corrected;
@@ -273,11 +310,19 @@ module lntl_kvpage
         bank_q <= '0;
       end else begin
         read_q <= store_req[s] && !store_write[s];
-        bank_q <= store_page[s][PageW-1-:BankW];
+        for (int b = 0; b < NumBanks; b++) begin
+          bank_q[b] <= store_page[s][PageW-1-:BankW] == BankW'(b);
+        end
       end
     end
 
-    assign raw = bank_rdata[s][bank_q];
+    // the macro outputs leave late, so the bank is picked by a registered one-hot and-or
+    always_comb begin
+      raw = '0;
+      for (int b = 0; b < NumBanks; b++) begin
+        raw = raw | (bank_rdata[s][b] & {EccLineW{bank_q[b]}});
+      end
+    end
 
     for (genvar w = 0; w < WordsPerLine; w++) begin : g_word
       lntl_secded_dec u_dec (
@@ -329,12 +374,12 @@ module lntl_kvpage
       .rst_ni                (rst_ni),
       .drop_i                (drop),
       .start_i               (pass_start),
-      .closed_count_i        (closed_count[pass_layer_q]),
-      .closed_page_i         (closed_page[pass_layer_q]),
-      .closed_mask_i         (closed_mask[pass_layer_q]),
-      .ping_valid_i          (ping_valid[pass_layer_q]),
-      .ping_page_i           (ping_page[pass_layer_q]),
-      .ping_mask_i           (ping_mask[pass_layer_q]),
+      .closed_count_i        (view_count_q),
+      .closed_page_i         (view_page_q),
+      .closed_mask_i         (view_mask_q),
+      .ping_valid_i          (view_ping_valid_q),
+      .ping_page_i           (view_ping_page_q),
+      .ping_mask_i           (view_ping_mask_q),
       .own_slot_i            (frame_slot),
       .own_data_i            (own_key_q),
       .busy_o                (player_busy[StoreK]),
@@ -377,12 +422,12 @@ module lntl_kvpage
       .rst_ni                (rst_ni),
       .drop_i                (drop),
       .start_i               (pass_start),
-      .closed_count_i        (closed_count[pass_layer_q]),
-      .closed_page_i         (closed_page[pass_layer_q]),
-      .closed_mask_i         (closed_mask[pass_layer_q]),
-      .ping_valid_i          (ping_valid[pass_layer_q]),
-      .ping_page_i           (ping_page[pass_layer_q]),
-      .ping_mask_i           (ping_mask[pass_layer_q]),
+      .closed_count_i        (view_count_q),
+      .closed_page_i         (view_page_q),
+      .closed_mask_i         (view_mask_q),
+      .ping_valid_i          (view_ping_valid_q),
+      .ping_page_i           (view_ping_page_q),
+      .ping_mask_i           (view_ping_mask_q),
       .own_slot_i            (frame_slot),
       .own_data_i            (own_value_q),
       .busy_o                (player_busy[StoreV]),
@@ -429,10 +474,10 @@ module lntl_kvpage
         .result_line_i (result_line[s]),
         .result_data_i (result_data[s]),
         .own_slice_i   (own_slice[s]),
-        .pong_valid_i  (pong_valid[pass_layer_q]),
-        .pong_page_i   (pong_page[pass_layer_q]),
-        .ping_valid_i  (ping_valid[pass_layer_q]),
-        .ping_mask_i   (ping_mask[pass_layer_q]),
+        .pong_valid_i  (view_pong_valid_q),
+        .pong_page_i   (view_pong_page_q),
+        .ping_valid_i  (view_ping_valid_q),
+        .ping_mask_i   (view_ping_mask_q),
         .own_slot_i    (frame_slot),
         .write_o       (fill_write[s]),
         .write_page_o  (fill_page[s]),
