@@ -86,7 +86,9 @@ Passes
 ------
 
 A pass command is taken at once and waits until the ``kvwr`` buffer holds the
-same layer. The buffer holds one layer's own key and value, and ``kvwr.ready``
+same layer. When the command is taken, the layer's table entries are copied
+into view registers that both players read. The tables do not change during a
+pass, and the copy keeps the layer multiplexer out of the read address path. The buffer holds one layer's own key and value, and ``kvwr.ready``
 is low from its arrival until the pass that plays it is over.
 
 The K and V stores each give one access a cycle. The K store reads in even
@@ -112,7 +114,8 @@ in order behind the ping's lines.
    * - 0
      - read request, tags into the pipeline
    * - 1
-     - macro output, bank select, SECDED decode of four words
+     - macro output, bank select by a registered one-hot, SECDED decode of
+       four words
    * - 2
      - decoded line registered: stream tags, pong write data, error marks,
        write-back push, event push, two half-lines into the FIFO
@@ -123,15 +126,15 @@ Each player has a FIFO of eight half-lines and reads only while the FIFO and
 the reads in flight leave room for two more. Moving from one page to the next
 costs no cycle. A head without a ping spends one cycle stepping past it.
 
-The streams are coupled only through a key status queue of 64 entries. The K
+The streams are coupled only through a key status queue of 128 entries. The K
 player pushes the ``ok`` bit of every half-line it decodes, and the V player
 reads a line only after the K player has decoded it. The V half-line's ``ok``
 is then the slot's validity and both its key and value words decoded, and the
 value words of a slot whose key failed are neither counted nor marked. smax
 takes a block's values only after the block's last score, so the V player never
 waits for a line that the MAC still needs. The K player stops only when the
-status queue is full, which is 64 half-lines ahead of the V stream, well past
-the two blocks smax can hold.
+status queue is full, 128 half-lines ahead of the V player's reads. That is
+more than two blocks of 17 entries, the MAC's result queue and both FIFOs.
 
 Pong fill
 ---------

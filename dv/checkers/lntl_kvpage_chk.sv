@@ -52,6 +52,8 @@ module lntl_kvpage_chk
     // STORES AND PASSES
     input logic                             pass_active,
     input logic [LayerW-1:0]                pass_layer,
+    input logic                             own_valid,
+    input logic [LayerW-1:0]                own_layer,
     input logic [       1:0]                read_phase,
     input logic [       1:0]                player_read,
     input logic [       1:0][    PageW-1:0] player_read_page,
@@ -127,6 +129,11 @@ module lntl_kvpage_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       abort |=> !key_valid && !value_valid && player_busy == '0)
   else $error("stream data survived an abort");
+
+  a_own_layer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_active && own_valid |-> own_layer == pass_layer)
+  else $error("own key and value of another layer than the pass");
 
   // FIFOS
   a_fifo_bounds :
@@ -337,6 +344,8 @@ bind lntl_kvpage lntl_kvpage_chk #(
     .frame_seq       (frame_seq),
     .pass_active     (pass_active_q),
     .pass_layer      (pass_layer_q),
+    .own_valid       (own_valid_q),
+    .own_layer       (own_layer_q),
     .read_phase      (read_phase),
     .player_read     (player_read),
     .player_read_page(player_read_page),
