@@ -38,7 +38,11 @@ module lntl_post_chk
     input logic   [SeqW:0] m_axis_tuser,
     input logic            m_axis_tlast,
     input logic            m_axis_tvalid,
-    input logic            m_axis_tready
+    input logic            m_axis_tready,
+
+    // INTERNAL
+    input logic [1:0] act_count,
+    input logic [2:0] dest_count
 );
 
   // SLOT MODEL
@@ -193,7 +197,39 @@ module lntl_post_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) proj_valid |-> proj_ready)
   else $error("projection result stalled");
 
+  // COMMAND QUEUES
+  logic aborted_q;  // an abort since the last reservation
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || reserve) begin
+      aborted_q <= 1'b0;
+    end else if (abort) begin
+      aborted_q <= 1'b1;
+    end
+  end
+
+  a_act_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) act_count <= 2'd2)
+  else $error("operand command queue over its depth");
+
+  a_dest_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dest_count <= 3'd4)
+  else $error("destination queue over its depth");
+
+  a_result_has_dest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      proj_valid |-> dest_count != '0 || aborted_q || abort)
+  else $error("projection result with no destination queued");
+
+  a_act_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) act_valid |-> act_count != '0)
+  else $error("operand slice with no command queued");
+
   // COVER
+  c_dest_queue_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) dest_count == 3'd4);
+  c_act_queue_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) act_count == 2'd2);
   c_mask_stall :
   cover property (@(posedge clk_i) disable iff (!rst_ni) m_axis_tvalid && !m_axis_tready);
   c_both_slots :
@@ -235,5 +271,7 @@ bind lntl_post lntl_post_chk u_post_chk (
     .m_axis_tuser (m_axis_tuser),
     .m_axis_tlast (m_axis_tlast),
     .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready)
+    .m_axis_tready(m_axis_tready),
+    .act_count    (act_count_q),
+    .dest_count   (dest_count_q)
 );
