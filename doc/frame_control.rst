@@ -131,9 +131,9 @@ Watchdog and abort
 
 A counter runs from dispatch, and LAT_LAST is its value in the handoff cycle.
 In a network frame the watchdog expires when the count reaches the sampled
-DEADLINE. A fallback frame has no network work to cut, so it never expires. A handoff in the expiry cycle completes the frame normally,
-because the commit, the handoff and the stop of the watchdog happen in one
-cycle.
+DEADLINE. A fallback frame has no network work to cut and never expires. A
+handoff in the expiry cycle completes the frame normally, because the
+commit, the handoff and the stop of the watchdog happen in one cycle.
 
 Note that the frame length is not fixed to the cycle. A layer's KV pass can
 take a cycle more or less depending on the pages in use, so a DEADLINE equal
@@ -142,10 +142,12 @@ to one frame's LAT_LAST does not decide the outcome of the next frame.
 An expiry, or an uncorrectable word in the weight stream during a network
 frame, starts an abort:
 
-#. The sequencer drops any command it offers and pulses abort to the MAC,
-   smax, the KV cache, the weight store and post for one cycle. It enters
-   bypass, and a deadline expiry leaves an EvDeadline record whose WHERE field
-   is the step in progress.
+#. The sequencer pulses abort to the MAC, smax, the KV cache, the weight
+   store and post for one cycle and enters bypass. A command it offers is
+   withdrawn in the next cycle, so every receiver sees the abort first. The
+   KV command is the exception and is withdrawn in the abort cycle, because
+   the KV cache does not gate its ready with the abort. A deadline expiry
+   leaves an EvDeadline record whose WHERE field is the step in progress.
 #. It waits until every unit reports idle and the KV cache is not busy. The
    KV cache finishes a transaction it has started, the other units drop their
    work at once, so the wait is bounded by the longest KV transaction. The
@@ -157,9 +159,10 @@ frame, starts an abort:
 Bypass and fade-in
 ------------------
 
-Bypass is set by reset, a load start, a failed load, an abort, and a
-scrubber or stray stream uncorrectable word at the next dispatch. A load
-that completes with ``load_ok`` clears it. A load request waits until no
+Bypass is set by reset, a load start, a failed load and an abort. An
+uncorrectable word reported by the scrubber, or by the weight stream outside
+a network frame, sets a pending request that enters bypass at the next
+dispatch. A load that completes with ``load_ok`` clears bypass. A load request waits until no
 frame is in flight, and a request while a load is pending or running is
 ignored. The load start clears a pending scrubber bypass.
 
