@@ -1165,6 +1165,26 @@ async def reset_and_apb(dut):
     assert ident.rdata == env.regs.get("LNTL_ID_VALUE") and not ident.slverr
     assert again.rdata == 0x4321, f"DEADLINE read {again.rdata:#x} after a write right after reset"
     await write(env, "DEADLINE", env.regs.get("LNTL_DEADLINE_RESET"))
+
+    # reset with frames buffered and a mask stalled: none of them leaves, and the next frame checks no gap
+    env.sink.stop()
+    for index, feat in enumerate(noise(43, 6)):
+        env.send_frame(0x0E00 + index, feat)
+    await env.cycles(300)
+    assert int(dut.m_axis_mask_tvalid.value) and not int(dut.s_axis_feat_tready.value), "intake not backed up"
+    block_reset(env)
+    script = Script(env)
+    script.at(0, "rst_ni", 0)
+    script.at(6, "rst_ni", 1)
+    await script.run(8)
+    for cycle in range(6):
+        high = [name for name in ("s_axis_feat_tready", "m_axis_mask_tvalid") if script.samples[cycle][name]]
+        assert not high, f"{high} high in reset (script cycle {cycle})"
+    env.sink.restart()
+    env.send_frame(0x0100, noise(44, 1)[0])
+    await env.wait_frame_quiet(extra=1000)
+    await expect_counters(env, ["EvSeqGap", "EvSeqFlush", "EvSeqBack", "EvFrameBad"])
+    assert env.sink.masks[-1].seq == 0x0100
     env.check()
 
 
