@@ -6,11 +6,11 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import RisingEdge, Timer
 
 import lntl_model
 from lntl_model import KvCache, kv_location
-from valid_ready import Handshake, Sink, Source, Throttle, read_int
+from valid_ready import Sink, Source, Throttle, read_int
 
 PERIOD_NS = 2
 OP_BEGIN, OP_PASS, OP_COMMIT, OP_SKIP = range(4)
@@ -77,7 +77,7 @@ class KvBench:
             self.clk, PERIOD_NS, dut.value_valid, dut.value_ready,
             {"data": dut.value_data, **{name: getattr(dut, "value_" + name) for name in META}},
             Throttle(rng), "value", self.on_value)
-        self.cmd_fire = Handshake(self.clk, PERIOD_NS, dut.cmd_valid, dut.cmd_ready)
+        self.cmd_accepted = 0
 
     # RAM ACCESS
     def bank(self, half, index):
@@ -113,89 +113,8 @@ class KvBench:
         store[(page, line)] = (data, check)
         self.write_ram(half, page, line, data, check)
 
-    async def watch_ram(self):
-        """Checks every RAM access against the page state of the model."""
-        dut = self.dut
-        while True:
-            await RisingEdge(self.clk)
-            req = read_int(dut.ram_req)
-            if not req:
-                continue
-            we_all = read_int(dut.ram_we)
-            addr_all = read_int(dut.ram_addr)
-            for port in range(2 * BANKS):
-                if not req >> port & 1:
-                    continue
-                half = "k" if port < BANKS else "v"
-                row = addr_all >> (8 * port) & 0xFF
-                page = page_of(port % BANKS, row)
-                write = we_all >> port & 1
-                problem = None
-                if page in self.free_prev and page in self.free_now:
-                    problem = "the page is free"
-                if write:
-                    self.ram_writes += 1
-                    if self.in_frame:
-                        self.frame_writes.add(page)
-                        if page not in self.write_set:
-                            problem = "not a write copy of this frame"
-                else:
-                    self.ram_reads += 1
-                    if self.in_frame:
-                        self.frame_reads.add(page)
-                        if page not in self.read_set:
-                            problem = "not a read page of this frame"
-                if problem:
-                    self.error(f"cycle {self.key.cycle()}: {half.upper()} {'write' if write else 'read'} "
-                               f"of page {page} line {row % 32}: {problem}")
-
-    async def watch_commands(self):
-        """Applies the page state of each command when the unit accepts it."""
-        applied = 0
-        while True:
-            await RisingEdge(self.clk)
-            while applied < len(self.cmd_fire.cycles):
-                applied += 1
-                if not self.snapshots:
-                    self.error("command accepted that the bench did not send")
-                    continue
-                op, free, reads, writes = self.snapshots.popleft()
-                self.free_prev = self.free_now
-                self.free_now = free
-                if op == OP_BEGIN:
-                    self.in_frame = True
-                    self.frame_reads = set()
-                    self.frame_writes = set()
-                    self.read_set = reads
-                    self.write_set = writes
-                elif op in (OP_COMMIT, OP_SKIP):
-                    both = self.frame_reads & self.frame_writes
-                    if both:
-                        self.error(f"pages {sorted(both)} both written and read in one frame")
-                    self.in_frame = False
-
-    async def watch_events(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(self.clk)
-            inc = read_int(dut.ev_inc)
-            if inc:
-                for index, name in enumerate(lntl_model.EVENTS):
-                    if inc >> index & 1:
-                        self.ev_counts[name] += 1
-            if read_int(dut.ev_log_valid) and read_int(dut.ev_log_ready):
-                kind = lntl_model.EVENTS[read_int(dut.ev_kind)]
-                self.log_kinds[kind] += 1
-                self.records.append((kind, read_int(dut.ev_layer), read_int(dut.ev_seq), read_int(dut.ev_word)))
-            if read_int(dut.ev_log_drop):
-                self.log_drops += 1
-
-    async def drive_log_ready(self):
-        while True:
-            self.dut.ev_log_ready.value = 1 if self.log_stall is None or self.log_stall.go() else 0
-            await RisingEdge(self.clk)
-
-    async def watch_reset(self):
+    async def monitor(self):
+        """Per-cycle checks: RAM accesses, command acceptance, events, the log port and reset."""
         dut = self.dut
         streams = (
             ("cmd", dut.cmd_valid, dut.cmd_ready),
@@ -204,18 +123,92 @@ class KvBench:
             ("value", dut.value_valid, dut.value_ready),
         )
         in_reset = 0
+        log_ready = 1
         while True:
+            log_ready = 1 if self.log_stall is None or self.log_stall.go() else 0
+            dut.ev_log_ready.value = log_ready
             await RisingEdge(self.clk)
+
+            # reset
             in_reset = in_reset + 1 if not read_int(dut.rst_ni) else 0
-            if in_reset < 2:
+            if in_reset >= 2:
+                for name, valid, ready in streams:
+                    if read_int(valid) and read_int(ready):
+                        self.error(f"cycle {self.key.cycle()}: {name} transfer during reset")
+
+            # RAM accesses, against the page state before this cycle's command
+            req = read_int(dut.ram_req)
+            if req:
+                self.check_ram(req, read_int(dut.ram_we), read_int(dut.ram_addr))
+
+            # command acceptance
+            if read_int(dut.cmd_valid) and read_int(dut.cmd_ready):
+                self.cmd_accepted += 1
+                self.apply_snapshot()
+
+            # events
+            inc = read_int(dut.ev_inc)
+            if inc:
+                for index, name in enumerate(lntl_model.EVENTS):
+                    if inc >> index & 1:
+                        self.ev_counts[name] += 1
+            if log_ready and read_int(dut.ev_log_valid):
+                kind = lntl_model.EVENTS[read_int(dut.ev_kind)]
+                self.log_kinds[kind] += 1
+                self.records.append((kind, read_int(dut.ev_layer), read_int(dut.ev_seq), read_int(dut.ev_word)))
+            if read_int(dut.ev_log_drop):
+                self.log_drops += 1
+
+    def check_ram(self, req, we_all, addr_all):
+        """Checks the RAM accesses of one cycle against the page state of the model."""
+        for port in range(2 * BANKS):
+            if not req >> port & 1:
                 continue
-            for name, valid, ready in streams:
-                if read_int(valid) and read_int(ready):
-                    self.error(f"cycle {self.key.cycle()}: {name} transfer during reset")
+            half = "k" if port < BANKS else "v"
+            row = addr_all >> (8 * port) & 0xFF
+            page = page_of(port % BANKS, row)
+            write = we_all >> port & 1
+            problem = None
+            if page in self.free_prev and page in self.free_now:
+                problem = "the page is free"
+            if write:
+                self.ram_writes += 1
+                if self.in_frame:
+                    self.frame_writes.add(page)
+                    if page not in self.write_set:
+                        problem = "not a write copy of this frame"
+            else:
+                self.ram_reads += 1
+                if self.in_frame:
+                    self.frame_reads.add(page)
+                    if page not in self.read_set:
+                        problem = "not a read page of this frame"
+            if problem:
+                self.error(f"cycle {self.key.cycle()}: {half.upper()} {'write' if write else 'read'} "
+                           f"of page {page} line {row % 32}: {problem}")
+
+    def apply_snapshot(self):
+        """Applies the page state of a command when the unit accepts it."""
+        if not self.snapshots:
+            self.error("command accepted that the bench did not send")
+            return
+        op, free, reads, writes = self.snapshots.popleft()
+        self.free_prev = self.free_now
+        self.free_now = free
+        if op == OP_BEGIN:
+            self.in_frame = True
+            self.frame_reads = set()
+            self.frame_writes = set()
+            self.read_set = reads
+            self.write_set = writes
+        elif op in (OP_COMMIT, OP_SKIP):
+            both = self.frame_reads & self.frame_writes
+            if both:
+                self.error(f"pages {sorted(both)} both written and read in one frame")
+            self.in_frame = False
 
     async def watchdog(self, limit):
-        for _ in range(limit):
-            await RisingEdge(self.clk)
+        await Timer(limit * PERIOD_NS, unit="ns")
         raise AssertionError(f"cycle watchdog: test still running after {limit} cycles")
 
     # SETUP
@@ -230,13 +223,12 @@ class KvBench:
             handle.value = 0
         for _ in range(4):
             await RisingEdge(self.clk)
-        for unit in (self.cmd, self.kvwr, self.key, self.value, self.cmd_fire):
+        for unit in (self.cmd, self.kvwr, self.key, self.value):
             cocotb.start_soon(unit.run())
         await RisingEdge(self.clk)
         dut.rst_ni.value = 1
         self.mirror_ram()
-        for task in (self.watch_ram(), self.watch_commands(), self.watch_events(), self.watch_reset(),
-                     self.drive_log_ready(), self.watchdog(WATCHDOG)):
+        for task in (self.monitor(), self.watchdog(WATCHDOG)):
             cocotb.start_soon(task)
         await RisingEdge(self.clk)
 
@@ -398,7 +390,7 @@ class KvBench:
             unit.flush()
         for _ in range(2):
             await RisingEdge(self.clk)
-        dropped = self.sent - len(self.cmd_fire.cycles)
+        dropped = self.sent - self.cmd_accepted
         self.sent -= dropped
         for _ in range(dropped):
             self.snapshots.pop()
