@@ -120,6 +120,7 @@ class Script:
         self.transfers = []
         self.samples = []
         self.r_beats = []
+        self.feature_beats = []
 
     def at(self, cycle, name, value):
         self.drive[cycle][name] = value
@@ -155,6 +156,14 @@ class Script:
         self.release[cycle + 1].update({"m_axi_rvalid": 0, "m_axi_rlast": 0})
         self.r_beats.append(cycle)
 
+    def short_frame(self, cycle, seq, data):
+        """A one-beat feature frame (TLAST on its first beat), for a FRAME_BAD record."""
+        self.drive[cycle].update(
+            {"s_axis_feat_tvalid": 1, "s_axis_feat_tdata": data, "s_axis_feat_tuser": seq, "s_axis_feat_tlast": 1}
+        )
+        self.release[cycle + 1].update({"s_axis_feat_tvalid": 0, "s_axis_feat_tlast": 0})
+        self.feature_beats.append(cycle)
+
     async def run(self, length):
         dut = self.dut
         clk = self.env.clock_reset.clk
@@ -179,6 +188,9 @@ class Script:
         for cycle in self.r_beats:
             if cycle < length and not self.samples[cycle]["m_axi_rready"]:
                 raise AssertionError(f"stray R beat in script cycle {cycle} met RREADY low")
+        for cycle in self.feature_beats:
+            if cycle < length and not self.samples[cycle]["s_axis_feat_tready"]:
+                raise AssertionError(f"feature beat in script cycle {cycle} met TREADY low")
         return self
 
     def column(self, name):
@@ -255,17 +267,36 @@ def count_offset(env, kind):
     return env.regs.get("LNTL_COUNT_BASE") + 4 * env.regs.get(f"LNTL_EV_{kind}")
 
 
-async def change_cycle(env, offset, restore):
-    """Cycle at whose end a stray R beat in cycle BEAT changes a register, found by reads set up in later
+def stray_at(env, script, cycle):
+    script.r_beat(cycle)
+    env.board.call("stray_r")
+
+
+class ShortFrames:
+    """One-beat frames with consecutive sequence numbers; the model sees each as a bad frame."""
+
+    def __init__(self, env, first_seq, seed):
+        self.env = env
+        self.seq = first_seq
+        self.frames = iter(noise(seed, 64))
+
+    def at(self, script, cycle):
+        feat = next(self.frames)
+        self.env.board.frame(self.seq, padded_features(feat, "early", 1), bad=True)
+        script.short_frame(cycle, self.seq, feature_beat_data(feat, 0))
+        self.seq += 1
+
+
+async def change_cycle(env, offset, restore, stimulus=stray_at):
+    """Cycle at whose end an event caused in cycle BEAT changes a register, found by reads set up in later
     cycles (a read returns the setup-phase value). Returns the cycle and the values read."""
     values = []
     for setup in range(BEAT, BEAT + SWEEP):
         await restore()
         script = Script(env)
-        script.r_beat(BEAT)
+        stimulus(env, script, BEAT)
         transfer = script.read(setup, offset)
         await script.run(setup + 3)
-        env.board.call("stray_r")
         values.append(transfer.rdata)
     await restore()
     changed = [index for index, value in enumerate(values) if value != values[0]]
@@ -871,6 +902,60 @@ async def error_log_ecc_records(dut):
         f"W_CE record of weight line {weight_line} (layer {lntl_model.line_layer(weight_line)}) has LAYER "
         f"{weight_layers}"
     )
+
+
+@cocotb.test()
+async def error_log_arbitration(dut):
+    """Records of the loader and of ingress reaching the log in one cycle: the unit not served last goes first."""
+    env = await start_env(dut, bound_cycles=SHORT_BOUND)
+    frames = ShortFrames(env, 0x0600, seed=71)
+
+    async def drain():
+        await empty_log(env)
+
+    stray_arrival, _ = await change_cycle(env, env.reg("LOG_COUNT"), drain)
+    frame_arrival, values = await change_cycle(
+        env, env.reg("LOG_COUNT"), drain, stimulus=lambda env_, script, cycle: frames.at(script, cycle)
+    )
+    env.log.info("records enter the log at the end of cycle %d (stray R beat) and %d (one-beat frame) "
+                 "after a beat in cycle %d", stray_arrival, frame_arrival, BEAT)
+    stray_delay = stray_arrival - BEAT
+    frame_delay = frame_arrival - BEAT
+    meet = BEAT + max(stray_delay, frame_delay)
+    stray_kind = env.regs.get("LNTL_EV_STRAY_R")
+    frame_kind = env.regs.get("LNTL_EV_FRAME_BAD")
+    names = {stray_kind: "STRAY_R", frame_kind: "FRAME_BAD"}
+
+    outcomes = []
+    for last_served in ("loader", "ingress"):
+        for shift in (-1, 0, 1):
+            # a lone record sets the unit served last
+            script = Script(env)
+            if last_served == "loader":
+                stray_at(env, script, BEAT)
+            else:
+                frames.at(script, BEAT)
+            await script.run(BEAT + SWEEP)
+            await empty_log(env)
+
+            # shift < 0 lets the frame's record arrive first, shift > 0 the loader's
+            script = Script(env)
+            stray_at(env, script, meet - stray_delay)
+            frames.at(script, meet - frame_delay + shift)
+            await script.run(meet + SWEEP)
+            order = [names.get(record_fields(env, *r)["kind"]) for r in await empty_log(env)]
+            if shift < 0 or shift == 0 and last_served == "loader":
+                expected = ["FRAME_BAD", "STRAY_R"]
+            else:
+                expected = ["STRAY_R", "FRAME_BAD"]
+            outcomes.append((last_served, shift, order, expected))
+    env.log.info("log order (unit served last, frame arrival shift, order, expected): %s", outcomes)
+    assert await read(env, "LOG_LOST") == 0, "a record was lost with one arriving per unit"
+    await env.wait_frame_quiet()
+    await expect_counters(env, ["EvStrayR", "EvFrameBad", "EvSeqGap", "EvSeqFlush", "EvSeqBack"])
+    env.check()
+    wrong = [entry for entry in outcomes if entry[2] != entry[3]]
+    assert not wrong, f"log order differs (unit served last, shift, order, expected): {wrong}"
 
 
 # WEIGHT LOAD, STATUS AND PERFORMANCE
