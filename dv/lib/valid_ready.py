@@ -63,6 +63,7 @@ class Source(Clocked):
         self.queue = collections.deque()
         self.current = None
         self.accepted = []  # cycles of accepted beats
+        self.on_accept = None
         self.enabled = True
         valid.value = 0
 
@@ -101,6 +102,8 @@ class Source(Clocked):
             await RisingEdge(self.clk)
             if self.current is not None and read_int(self.ready):
                 self.accepted.append(self.cycle())
+                if self.on_accept is not None:
+                    self.on_accept(self.current)
                 self.current = None
             self._drive()
 

@@ -545,3 +545,45 @@ async def test_soak(dut):
                 bench.score_command(rng.randint(0, 3), rng.randint(1, 129), ok_rate=rng.random())
         await bench.drain()
     await bench.finish()
+
+
+@cocotb.test()
+async def test_idle_tracks_work(dut):
+    """idle stays low while a dot product has taken its last operand and its result is not yet out."""
+    bench = MacBench(dut, 1003)
+    await bench.start()
+    rng = bench.rng
+    counts = {"ends": 0}
+
+    def on_act(beat):
+        counts["ends"] += beat["last"]
+
+    def on_key(beat):
+        counts["ends"] += 1
+
+    bench.act.on_accept = on_act
+    bench.key.on_accept = on_key
+    violations = []
+
+    async def watch():
+        while True:
+            await RisingEdge(bench.clk)
+            pending = counts["ends"] - len(bench.proj.beats) - len(bench.score.beats)
+            if pending > 0 and read_int(dut.idle):
+                violations.append(bench.proj.cycle())
+
+    cocotb.start_soon(watch())
+    for group in range(6):
+        bench.set_q(random_q(rng))
+        bench.throttle_all(rng.choice((0.0, 0.3)))
+        for unit in (bench.proj, bench.score):
+            unit.throttle.set(rng.choice((0.3, 0.7)), 20)
+        for _ in range(6):
+            if rng.random() < 0.5:
+                bench.proj_command(rng.randint(1, 8), rng.choice((4, 8)))
+            else:
+                bench.score_command(rng.randint(0, 3), rng.randint(1, 40))
+        await bench.drain()
+    if violations:
+        bench.error(f"idle high in {len(violations)} cycles with results in flight, first at cycle {violations[0]}")
+    await bench.finish()

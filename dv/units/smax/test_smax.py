@@ -463,3 +463,41 @@ async def test_soak(dut):
         if rng.random() < 0.3:
             await bench.drain()
     await bench.finish()
+
+
+@cocotb.test()
+async def test_idle_tracks_work(dut):
+    """idle stays low while a pass has taken its last score or value and its output is not yet taken."""
+    bench = SmaxBench(dut, 1004)
+    await bench.start()
+    rng = bench.rng
+    counts = {"score_passes": 0, "value_passes": 0}
+
+    def on_score(beat):
+        counts["score_passes"] += beat["pass_last"]
+
+    def on_value(beat):
+        counts["value_passes"] += beat["pass_last"]
+
+    bench.score.on_accept = on_score
+    bench.value.on_accept = on_value
+    violations = []
+
+    async def watch():
+        while True:
+            await RisingEdge(bench.clk)
+            done = len(bench.ovec.beats)
+            in_flight = counts["score_passes"] > done or counts["value_passes"] > done
+            if in_flight and read_int(dut.idle):
+                violations.append(bench.ovec.cycle())
+
+    cocotb.start_soon(watch())
+    for layer in range(6):
+        bench.throttle_all(rng.choice((0.0, 0.3)))
+        bench.ovec.throttle.set(rng.choice((0.3, 0.8)), 40)
+        for head in range(4):
+            bench.head_pass(head, page_blocks(rng))
+        await bench.drain()
+    if violations:
+        bench.error(f"idle high in {len(violations)} cycles with a pass in flight, first at cycle {violations[0]}")
+    await bench.finish()
