@@ -3,12 +3,6 @@ from pathlib import Path
 
 HEADER = Path(__file__).resolve().parents[2] / "lntl_attn_regs.h"
 
-# event counter order (lntl_pkg event_e)
-EVENTS = [
-    "KV_CE", "KV_UE", "KV_RETIRE", "KV_WB_DROP", "W_CE", "W_UE", "W_SCRUB_UE", "W_WB_DROP",
-    "CRC_FAIL", "AXI_ERR", "STRAY_R", "DEADLINE", "SEQ_GAP", "SEQ_FLUSH", "SEQ_BACK", "FRAME_BAD",
-]
-
 
 def parse_header(path=HEADER):
     """All `#define NAME value` lines of the header with an integer value."""

@@ -125,10 +125,13 @@ class MaskScoreboard:
 
     # PARALLEL MODEL
     def detach(self):
-        """Move the model to a second process for a stretch of frames without variants."""
+        """Move the model to a second process for a stretch of frames without variants.
+
+        With several branches still open the model stays here."""
         self.settle()
-        assert self.outstanding() == 0 and len(self.candidates) == 1 and self.remote is None
-        self.remote = RemoteModel(self.candidates[0])
+        assert self.outstanding() == 0 and self.remote is None
+        if len(self.candidates) == 1:
+            self.remote = RemoteModel(self.candidates[0])
 
     def attach(self):
         """Take the model back once every frame sent to it has its mask."""
@@ -182,29 +185,21 @@ class MaskScoreboard:
                 self.error(f"mask {mask.index}: {describe_difference(prediction, mask)}")
             self._record(mask, prediction)
             return
-        survivors = []
-        predictions = []
+        tried = []
         for candidate in self.candidates:
             for variant in options:
                 engine = copy.deepcopy(candidate) if len(options) > 1 else candidate
-                out = engine.frame(seq, features, **variant)
-                prediction = Prediction(out, features, variant)
-                predictions.append(prediction)
-                if prediction.seq == mask.seq and prediction.fallback == mask.fallback and prediction.data == mask.data:
-                    survivors.append((engine, prediction))
+                tried.append((engine, Prediction(engine.frame(seq, features, **variant), features, variant)))
+        survivors = [(engine, p) for engine, p in tried if (p.seq, p.fallback, p.data) == (mask.seq, mask.fallback, mask.data)]
         if survivors:
             self.matched += 1
+            self.candidates = list({id(engine): engine for engine, _ in survivors}.values())[: self.max_branches]
             chosen = survivors[0][1]
-            engines = []
-            for engine, _ in survivors:
-                if engine not in engines:
-                    engines.append(engine)
-            self.candidates = engines[: self.max_branches]
         else:
-            chosen = predictions[0]
-            self.error(f"mask {mask.index}: {describe_difference(chosen, mask)}")
             # carry on with the first branch so that later frames are still checked
-            self.candidates = [self.candidates[0]] if len(options) == 1 else [self._replay(options[0], seq, features)]
+            self.candidates = [tried[0][0]]
+            chosen = tried[0][1]
+            self.error(f"mask {mask.index}: {describe_difference(chosen, mask)}")
         self._record(mask, chosen)
 
     def _record(self, mask, prediction):
@@ -212,12 +207,6 @@ class MaskScoreboard:
         self.history.append((mask, prediction))
         for listener in self.listeners:
             listener(mask, prediction)
-
-    def _replay(self, variant, seq, features):
-        # the branch was copied for each variant; recompute the first one on the kept engine
-        engine = self.candidates[0]
-        engine.frame(seq, features, **variant)
-        return engine
 
     def reset(self):
         """A reset of the block drops every frame in flight; the model restarts from its reset state."""

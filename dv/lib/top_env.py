@@ -1,25 +1,25 @@
+import json
 import logging
 import zlib
+from pathlib import Path
 
-import cocotb
 from cocotb.triggers import Event, First, ReadOnly, RisingEdge
+from lntl_model import EVENTS as MODEL_EVENTS
+from lntl_model import Engine
 
 from apb import ApbDriver
 from axi_mem import AxiReadMemory
 from axis import AxisSink, AxisSource, frame_beats, padded_features
 from clock_reset import ClockReset
 from ram_access import RamAccess
-from regs import EVENTS, RegisterMap
+from regs import RegisterMap
 from scoreboard import MaskScoreboard
 from watchdog import Watchdog
 
 LOAD_BASE = 0x4000_0000
 LOAD_POLL = 256
 LOAD_BOUND = 120_000
-MODEL_EVENTS = [
-    "EvKvCe", "EvKvUe", "EvKvRetire", "EvKvWbDrop", "EvWCe", "EvWUe", "EvWScrubUe", "EvWWbDrop",
-    "EvCrcFail", "EvAxiErr", "EvStrayR", "EvDeadline", "EvSeqGap", "EvSeqFlush", "EvSeqBack", "EvFrameBad",
-]
+RESET_QUIET = ("s_axis_feat_tready", "m_axis_mask_tvalid", "m_axi_arvalid", "m_axi_rready", "s_apb_pready", "irq_o")
 
 
 class TopEnv:
@@ -37,7 +37,6 @@ class TopEnv:
         self.apb = ApbDriver(dut, self.clock_reset)
         self.ram = RamAccess(self.block)
         self.regs = registers if registers is not None else RegisterMap()
-        self.engine = engine
         self.board = MaskScoreboard(engine, self.log)
         self.sink.listeners.append(self.board.on_mask)
         self.sink.listeners.append(self._progress)
@@ -82,7 +81,7 @@ class TopEnv:
         return out
 
     async def clear_counters(self):
-        for index in range(len(EVENTS)):
+        for index in range(len(MODEL_EVENTS)):
             await self.apb.write(self.regs.get("LNTL_COUNT_BASE") + 4 * index, 0)
 
     async def compare_counters(self, names=None, engine=None):
@@ -182,7 +181,7 @@ class TopEnv:
         for cycle in range(cycles):
             await RisingEdge(clk)
             await ReadOnly()
-            for name in ("s_axis_feat_tready", "m_axis_mask_tvalid", "m_axi_arvalid", "m_axi_rready", "s_apb_pready"):
+            for name in RESET_QUIET:
                 if int(getattr(dut, name).value):
                     self.board.error(f"{name} high in reset cycle {cycle}")
         await RisingEdge(clk)
@@ -244,27 +243,13 @@ class TopEnv:
     async def cycles(self, count):
         await self.clock_reset.wait(count)
 
-    async def first_rising(self, signal, limit):
-        """Cycles until `signal` is high at a rising edge, or None after `limit` cycles."""
-        for cycle in range(limit):
-            await RisingEdge(self.clock_reset.clk)
-            if int(signal.value):
-                return cycle
-        return None
-
 
 def image_crc(image):
     return zlib.crc32(bytes(image)) & 0xFFFF_FFFF
 
 
-def start_task(coro):
-    return cocotb.start_soon(coro)
-
-
 async def start_env(dut, bound_cycles, seed=1, stall_cycles=60_000):
     """Environment with a fresh model after a reset of the block."""
-    from lntl_model import Engine
-
     env = TopEnv(dut, Engine(), seed=seed)
     await env.start(bound_cycles, stall_cycles)
     return env
@@ -272,9 +257,6 @@ async def start_env(dut, bound_cycles, seed=1, stall_cycles=60_000):
 
 def write_figures(name, figures, path="top_figures.json"):
     """Merge a test's figures into the results file of the build folder."""
-    import json
-    from pathlib import Path
-
     target = Path(path)
     data = json.loads(target.read_text()) if target.exists() else {}
     data[name] = figures
