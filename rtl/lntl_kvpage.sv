@@ -22,7 +22,9 @@ module lntl_kvpage
     lntl_event_if.source events
 );
 
-  localparam int unsigned BankW = PageW - $clog2(PagesPerBank);
+  localparam int unsigned RowPageW = $clog2(PagesPerBank);
+  localparam int unsigned BankW = (NumBanks > 1) ? $clog2(NumBanks) : 1;
+  localparam int unsigned WidePageW = BankW + RowPageW;
   localparam int unsigned KeyOkDepth = 128;
   localparam int unsigned KeyOkCountW = $clog2(KeyOkDepth + 1);
   localparam int unsigned StoreK = 0;
@@ -264,17 +266,30 @@ module lntl_kvpage
     end
   end
 
+  // page p sits in bank p / PagesPerBank at rows (p % PagesPerBank) * PageLines + line
+  logic [1:0][BankW-1:0] store_bank;
+  logic [1:0][RowPageW-1:0] store_row_page;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      logic [WidePageW-1:0] wide;
+      wide = WidePageW'(store_page[s]);
+      store_bank[s] = wide[WidePageW-1-:BankW];
+      store_row_page[s] = wide[RowPageW-1:0];
+    end
+  end
+
   // BANKS
   for (genvar b = 0; b < NumBanks; b++) begin : g_kbank
     logic select;
 
-    assign select = store_req[StoreK] && store_page[StoreK][PageW-1-:BankW] == BankW'(b);
+    assign select = store_req[StoreK] && store_bank[StoreK] == BankW'(b);
 
     lntl_ram_line u_ram (
         .clk_i  (clk_i),
         .req_i  (select),
         .we_i   (store_write[StoreK]),
-        .addr_i ({store_page[StoreK][PageW-BankW-1:0], store_line[StoreK]}),
+        .addr_i ({store_row_page[StoreK], store_line[StoreK]}),
         .wdata_i(store_wdata[StoreK]),
         .rdata_o(bank_rdata[StoreK][b])
     );
@@ -283,13 +298,13 @@ module lntl_kvpage
   for (genvar b = 0; b < NumBanks; b++) begin : g_vbank
     logic select;
 
-    assign select = store_req[StoreV] && store_page[StoreV][PageW-1-:BankW] == BankW'(b);
+    assign select = store_req[StoreV] && store_bank[StoreV] == BankW'(b);
 
     lntl_ram_line u_ram (
         .clk_i  (clk_i),
         .req_i  (select),
         .we_i   (store_write[StoreV]),
-        .addr_i ({store_page[StoreV][PageW-BankW-1:0], store_line[StoreV]}),
+        .addr_i ({store_row_page[StoreV], store_line[StoreV]}),
         .wdata_i(store_wdata[StoreV]),
         .rdata_o(bank_rdata[StoreV][b])
     );
@@ -311,7 +326,7 @@ module lntl_kvpage
       end else begin
         read_q <= store_req[s] && !store_write[s];
         for (int b = 0; b < NumBanks; b++) begin
-          bank_q[b] <= store_page[s][PageW-1-:BankW] == BankW'(b);
+          bank_q[b] <= store_bank[s] == BankW'(b);
         end
       end
     end
