@@ -78,6 +78,9 @@ class KvBench:
             {"data": dut.value_data, **{name: getattr(dut, "value_" + name) for name in META}},
             Throttle(rng), "value", self.on_value)
         self.cmd_accepted = 0
+        self.passes_sent = 0
+        self.passes_taken = 0
+        self.status_faults = []
 
     # RAM ACCESS
     def bank(self, half, index):
@@ -140,6 +143,14 @@ class KvBench:
             req = read_int(dut.ram_req)
             if req:
                 self.check_ram(req, read_int(dut.ram_we), read_int(dut.ram_addr))
+                if not self.in_frame and not read_int(dut.cmd_busy):
+                    self.status_faults.append(f"cycle {self.key.cycle()}: RAM access between frames with busy low")
+            in_flight = self.passes_taken == self.passes_sent and (self.k_expected or self.v_expected)
+            if in_flight and read_int(dut.idle):
+                self.status_faults.append(
+                    f"cycle {self.key.cycle()}: idle high with {len(self.k_expected)} K and {len(self.v_expected)} V "
+                    f"beats of a pass still to come (own vectors {'not yet' if self.kvwr.pending() else 'already'} "
+                    f"taken, {self.k_seen} K beats seen so far)")
 
             # command acceptance
             if read_int(dut.cmd_valid) and read_int(dut.cmd_ready):
@@ -195,6 +206,8 @@ class KvBench:
         op, free, reads, writes = self.snapshots.popleft()
         self.free_prev = self.free_now
         self.free_now = free
+        if op == OP_PASS:
+            self.passes_taken += 1
         if op == OP_BEGIN:
             self.in_frame = True
             self.frame_reads = set()
@@ -328,6 +341,7 @@ class KvBench:
         key = self.random_vec()
         value = self.random_vec()
         streams = self.model.pass_layer(layer, key, value)
+        self.passes_sent += 1
         beats = 0
         for k_beats, v_beats in streams:
             self.k_expected.extend(k_beats)
@@ -1042,4 +1056,27 @@ async def test_random_mix(dut):
             await bench.frame(seq, flush=flush or rng.random() < 0.02)
             clean = True
         seq, flush = next_seq(rng, seq, gap_rate=0.08)
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_status_tracks_work(dut):
+    """busy covers the frame-end work and idle stays low while a pass has beats to deliver."""
+    bench = KvBench(dut, 22)
+    await bench.start()
+    rng = bench.rng
+    seq = rng.randint(0, 65535)
+    for index in range(40):
+        bench.throttle_all(rng.choice((0.0, 0.3)))
+        if index > 10 and index % 2:
+            await bench.wait_quiet()
+            for _ in range(rng.randint(1, 4)):
+                await inject_random(bench, double=rng.random() < 0.4)
+        await bench.frame(seq, flush=index == 0, mode="fallback" if rng.random() < 0.2 else "normal")
+        seq = (seq + 1) % 65536
+    faults = bench.status_faults
+    for text in faults[:10]:
+        dut._log.info("%s", text)
+    if faults:
+        bench.error(f"{len(faults)} cycles with wrong status, first: {faults[0]}")
     await bench.finish()
