@@ -1080,3 +1080,34 @@ async def test_status_tracks_work(dut):
     if faults:
         bench.error(f"{len(faults)} cycles with wrong status, first: {faults[0]}")
     await bench.finish()
+
+
+@cocotb.test()
+async def test_pass_rate(dut):
+    """With no stalls a pass delivers about one K and one V half-line per cycle."""
+    bench = KvBench(dut, 23)
+    await bench.start()
+    seq = bench.rng.randint(0, 65535)
+    for index in range(48):
+        await bench.frame(seq, flush=index == 0)
+        seq = (seq + 1) % 65536
+    worst = 0.0
+    for index in range(4):
+        bench.model.begin(seq, False)
+        bench.snapshot(OP_BEGIN)
+        bench.send(OP_BEGIN, seq=seq)
+        for layer in range(LAYERS):
+            k_start = len(bench.key.beats)
+            v_start = len(bench.value.beats)
+            beats = await bench.run_pass(layer)
+            for name, sink, start in (("K", bench.key, k_start), ("V", bench.value, v_start)):
+                cycles = [beat["cycle"] for beat in sink.beats[start:]]
+                span = cycles[-1] - cycles[0] + 1
+                worst = max(worst, span / beats)
+                dut._log.info("frame %d layer %d %s: %d half-lines in %d cycles", seq, layer, name, beats, span)
+        bench.model.commit()
+        bench.snapshot(OP_COMMIT)
+        bench.send(OP_COMMIT)
+        seq = (seq + 1) % 65536
+    await bench.finish()
+    assert worst <= 1.1, f"a pass took {worst:.2f} cycles per half-line"
