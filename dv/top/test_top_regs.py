@@ -238,8 +238,8 @@ async def burst(env, transfers, spacing=2):
     """Back-to-back transfers (setup right after the previous access); returns the Transfers."""
     script = Script(env)
     out = []
-    for index, (addr, write_, data, strb) in enumerate(transfers):
-        out.append(script.apb(spacing * index, addr, write_, data, strb))
+    for index, (addr, is_write, data, strb) in enumerate(transfers):
+        out.append(script.apb(spacing * index, addr, is_write, data, strb))
     await script.run(spacing * len(transfers) + 2)
     no_wait(out)
     return out
@@ -424,7 +424,7 @@ async def register_access(dut):
                 errors.append(f"{reg.name}: PSLVERR on write")
             if got != value & reg.bits:
                 errors.append(f"{reg.name}: wrote {value:#010x}, read {got:#010x}, expected {value & reg.bits:#010x}")
-        _, _ = await apb(env, reg.offset, True, reg.reset)
+        await apb(env, reg.offset, True, reg.reset)
 
     # pulse bits of CTRL read 0
     _, error = await apb(env, env.reg("CTRL"), True, env.field("CTRL", "FLUSH"))
@@ -736,8 +736,8 @@ async def error_log(dut):
     for name in ("LOG_DATA0", "LOG_DATA1"):
         _, error = await apb(env, env.reg(name), True, 0xFFFF_FFFF)
         assert error, f"no PSLVERR on a write to {name}"
-    first0 = await read(env, "LOG_DATA0")
-    assert await read(env, "LOG_DATA0") == first0
+    oldest = await read(env, "LOG_DATA0")
+    assert await read(env, "LOG_DATA0") == oldest
     assert await read(env, "LOG_COUNT") == len(expected)
     wrong = []
     for index, (kind, where, seq) in enumerate(expected):
@@ -1383,7 +1383,7 @@ async def probe_tready(env, cycles):
 async def intake_buffer(dut):
     """With the mask output stalled, TREADY drops once two frames wait; each released mask lets one more in."""
     env = await start_env(dut, bound_cycles=SHORT_BOUND)
-    dut_ready = dut.s_axis_feat_tready
+    tready = dut.s_axis_feat_tready
     moved = await probe_tready(env, 20)
     env.sink.stop()
     frames = noise(61, 12)
@@ -1394,7 +1394,7 @@ async def intake_buffer(dut):
         low = 0
         for _ in range(limit):
             await RisingEdge(env.clock_reset.clk)
-            low = low + 1 if not int(dut_ready.value) else 0
+            low = low + 1 if not int(tready.value) else 0
             if low >= quiet:
                 return True
         return False
