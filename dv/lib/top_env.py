@@ -165,6 +165,32 @@ class TopEnv:
             assert self.memory.image_fetched_once(), "loader did not read every image beat exactly once"
         return ok
 
+    # ERROR INJECTION
+    def inject_kv(self, half, page, line, positions):
+        """Flip bits (0..287 of the ECC line) in the KV RAM model and in every model branch."""
+        data_bits = [p for p in positions if p < 256]
+        check_bits = [p - 256 for p in positions if p >= 256]
+        self.board.settle()
+        ram = self.board.engine.kv.k_ram if half == "k" else self.board.engine.kv.v_ram
+        if self.ram.read_kv(half, page, line) != ram.get((page, line), (0, 0)):
+            self.log.warning("KV %s page %d line %d differs from the model before injection", half, page, line)
+        self.ram.flip_kv(half, page, line, positions)
+        for candidate in self.board.candidates:
+            candidate.inject_kv(half, page, line, data_bits, check_bits)
+        self.log.info("flipped %s in KV %s page %d line %d", positions, half, page, line)
+
+    def inject_weight(self, line, positions):
+        """Flip bits (0..287 of the ECC line) in a weight RAM line and in every model branch."""
+        data_bits = [p for p in positions if p < 256]
+        check_bits = [p - 256 for p in positions if p >= 256]
+        self.board.settle()
+        if self.ram.read_weight(line) != self.board.engine.wgt_ram.get(line):
+            self.log.warning("weight line %d differs from the model before injection", line)
+        self.ram.flip_weight(line, positions)
+        for candidate in self.board.candidates:
+            candidate.inject_weight(line, data_bits, check_bits)
+        self.log.info("flipped %s in weight line %d", positions, line)
+
     # RESET
     async def reset_block(self, cycles=8):
         """Reset in mid-traffic: check that no port takes a transfer while rst_ni is low."""

@@ -1,5 +1,4 @@
 import cocotb
-import numpy as np
 
 import stimulus
 from mask_accuracy import MAX_TARGET_DB, RMS_TARGET_DB, FloatReference, frame_error, mask_db, set_error
@@ -103,10 +102,11 @@ async def recovery_run(dut, name, inject):
     before = [index for index in bad if index < INJECT_AT]
     last_bad = max(bad) if bad else None
     frames_to_return = 0 if last_bad is None or last_bad < INJECT_AT else last_bad - INJECT_AT + 1
-    rms_after, worst_after = set_error([np.array([p[0]]) for p in per_frame[INJECT_AT + RECOVERY_FRAMES:]])
+    after = per_frame[INJECT_AT + RECOVERY_FRAMES :]
     figures = {"injected_at_frame": INJECT_AT, "frames_after": AFTER, "frames_to_return": frames_to_return,
                "target_frames": RECOVERY_FRAMES, "reloads": reloads, "frames_out_of_target_before": len(before),
-               "worst_frame_rms_after_return_db": round(rms_after, 4)}
+               "worst_frame_rms_db_after_128": round(max(p[0] for p in after), 4),
+               "worst_band_db_after_128": round(max(p[1] for p in after), 4)}
     env.log.info("recovery %s: %s", name, figures)
     write_figures(f"recovery_{name}", figures)
     assert not before, f"frames {before} out of target before the error"
@@ -123,10 +123,7 @@ async def recovery_kv(dut):
         slot = [s for s in range(16) if entry.mask >> s & 1][2]
         line = kv_line_of(1, slot)
         word = slot_words(slot)[0]
-        positions = [word_bit(word, 3), word_bit(word, 30)]
-        env.ram.flip_kv("k", entry.page, line, positions)
-        for candidate in env.board.candidates:
-            candidate.inject_kv("k", entry.page, line, positions, [])
+        env.inject_kv("k", entry.page, line, [word_bit(word, 3), word_bit(word, 30)])
 
     await recovery_run(dut, "kv", inject)
 
@@ -137,11 +134,7 @@ async def recovery_weight(dut):
     line = 128 + 1 * 1028 + 516 + 9  # a row of W1 in layer 1
 
     async def inject(env):
-        positions = [word_bit(2, 11), word_bit(2, 50)]
-        env.ram.flip_weight(line, positions)
-        for candidate in env.board.candidates:
-            candidate.inject_weight(line, positions, [])
-        await env.cycles(1)
+        env.inject_weight(line, [word_bit(2, 11), word_bit(2, 50)])
 
     figures = await recovery_run(dut, "weight", inject)
     assert figures["reloads"] == 1, f"{figures['reloads']} reloads on the bypass interrupt, expected 1"

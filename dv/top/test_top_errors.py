@@ -37,33 +37,6 @@ def page_entry(engine, layer, which, index=0):
     return table.closed[index]
 
 
-def inject_kv(env, half, page, line, positions):
-    """Flip the same bits in the RAM model and in every model branch."""
-    data_bits = [p for p in positions if p < 256]
-    check_bits = [p - 256 for p in positions if p >= 256]
-    env.board.settle()
-    engine = env.board.engine
-    ram = engine.kv.k_ram if half == "k" else engine.kv.v_ram
-    if env.ram.read_kv(half, page, line) != ram.get((page, line), (0, 0)):
-        env.log.warning("KV %s page %d line %d differs from the model before injection", half, page, line)
-    env.ram.flip_kv(half, page, line, positions)
-    for candidate in env.board.candidates:
-        candidate.inject_kv(half, page, line, data_bits, check_bits)
-    env.log.info("flipped %s in KV %s page %d line %d", positions, half, page, line)
-
-
-def inject_weight(env, line, positions):
-    data_bits = [p for p in positions if p < 256]
-    check_bits = [p - 256 for p in positions if p >= 256]
-    env.board.settle()
-    if env.ram.read_weight(line) != env.board.engine.wgt_ram.get(line):
-        env.log.warning("weight line %d differs from the model before injection", line)
-    env.ram.flip_weight(line, positions)
-    for candidate in env.board.candidates:
-        candidate.inject_weight(line, data_bits, check_bits)
-    env.log.info("flipped %s in weight line %d", positions, line)
-
-
 def single(word):
     return [word_bit(word, 9)]
 
@@ -101,11 +74,11 @@ async def kv_closed_pages(dut):
     closed = page_entry(engine, 1, "closed", 0)
     slot = valid_slots(closed.mask)[3]
     ce_line = kv_line_of(2, slot)
-    inject_kv(env, "k", closed.page, ce_line, single(slot_words(slot)[0]))
+    env.inject_kv("k", closed.page, ce_line, single(slot_words(slot)[0]))
     bad = page_entry(engine, 2, "closed", 1)
     bad_page = bad.page
     bad_slot = valid_slots(bad.mask)[5]
-    inject_kv(env, "v", bad_page, kv_line_of(1, bad_slot), double(slot_words(bad_slot)[1]))
+    env.inject_kv("v", bad_page, kv_line_of(1, bad_slot), double(slot_words(bad_slot)[1]))
 
     seq = await run_frames(env, frames[25:31], seq)
     assert kv_line_matches_model(env, "k", closed.page, ce_line), "corrected K line not written back"
@@ -124,7 +97,7 @@ async def kv_ping_double(dut):
     ping = page_entry(env.board.engine, 0, "ping")
     ping_page = ping.page
     slot = valid_slots(ping.mask)[1]
-    inject_kv(env, "k", ping_page, kv_line_of(3, slot), double(slot_words(slot)[0]))
+    env.inject_kv("k", ping_page, kv_line_of(3, slot), double(slot_words(slot)[0]))
     seq = await run_frames(env, frames[10:16], seq)
     assert ping_page in env.board.engine.kv.retired
     await expect_counters(env, ["EvKvCe", "EvKvUe", "EvKvRetire"])
@@ -143,7 +116,7 @@ async def rotate_case(dut, abort):
     ping = page_entry(env.board.engine, 3, "ping")
     ping_page = ping.page
     assert ping.mask >> last_slot & 1
-    inject_kv(env, "v", ping_page, kv_line_of(0, last_slot), double(slot_words(last_slot)[1]))
+    env.inject_kv("v", ping_page, kv_line_of(0, last_slot), double(slot_words(last_slot)[1]))
     if abort:
         # expire inside the last layer's feed-forward pass: after its attention, before the head
         await env.set_deadline(latency - 700)
@@ -183,7 +156,7 @@ async def kv_mixed_line(dut):
     slots = valid_slots(closed.mask)
     pair = next(s for s in slots if s % 2 == 0 and s + 1 in slots)
     line = kv_line_of(2, pair)
-    inject_kv(env, "k", closed_page, line, single(0) + double(3))
+    env.inject_kv("k", closed_page, line, single(0) + double(3))
     seq = await run_frames(env, frames[12:18], seq)
     assert closed_page in env.board.engine.kv.retired
     await expect_counters(env, ["EvKvCe", "EvKvUe", "EvKvRetire"])
@@ -206,14 +179,14 @@ async def weight_stream_errors(dut):
     await env.load(image, expect_ok=True)
     seq = await run_frames(env, frames[:6], 0x1600)
 
-    inject_weight(env, WEIGHT_LINE_W2_LAST, single(2))
+    env.inject_weight(WEIGHT_LINE_W2_LAST, single(2))
     seq = await run_frames(env, frames[6:8], seq)
     assert env.ram.read_weight(WEIGHT_LINE_W2_LAST) == env.board.engine.wgt_ram[WEIGHT_LINE_W2_LAST], (
         "corrected weight line not written back"
     )
     await expect_counters(env, ["EvWCe", "EvWUe", "EvWWbDrop"])
 
-    inject_weight(env, WEIGHT_LINE_WQ, double(1))
+    env.inject_weight(WEIGHT_LINE_WQ, double(1))
     seq = await run_frames(env, frames[8:12], seq)
     assert env.board.history[-4][0].fallback, "frame with the uncorrectable weight word was not a fallback"
     await expect_counters(env, ["EvWUe"])
@@ -268,14 +241,14 @@ async def weight_scrub_errors(dut):
     for candidate in env.board.candidates:
         for name in candidate.counters:
             candidate.counters[name] = 0
-    inject_weight(env, line, single(3))
+    env.inject_weight(line, single(3))
     await scrub_until("EvWCe")
     for candidate in env.board.candidates:
         candidate.scrub([line])
     assert env.ram.read_weight(line) == env.board.engine.wgt_ram[line], "scrubbed line not written back"
     seq = await run_frames(env, frames[4:6], seq)
 
-    inject_weight(env, line + 1, double(0))
+    env.inject_weight(line + 1, double(0))
     await scrub_until("EvWScrubUe")
     for candidate in env.board.candidates:
         candidate.scrub([line + 1])
