@@ -1,5 +1,3 @@
-"""Valid/ready stream drivers and monitors for cocotb unit benches."""
-
 import collections
 
 from cocotb.triggers import RisingEdge

@@ -1,5 +1,3 @@
-"""Unit tests of lntl_kvpage against the KV cache of the transaction-level model."""
-
 import collections
 import copy
 import random

@@ -1,5 +1,3 @@
-"""Unit tests of lntl_mac against the LNS8 rules module."""
-
 import collections
 import random
 

@@ -1,5 +1,3 @@
-"""Unit tests of lntl_smax against lns8.attend."""
-
 import collections
 import random
 
