@@ -1,4 +1,4 @@
 -F ../../../rtl/lntl_kvpage.f
 -F ../../sim/macros.f
--F ../../checkers/checkers.f
+../../checkers/lntl_kvpage_chk.sv
 tb_kvpage.sv

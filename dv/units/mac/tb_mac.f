@@ -1,3 +1,4 @@
 -F ../../../rtl/lntl_mac.f
--F ../../checkers/checkers.f
+../../checkers/lntl_res_fifo_chk.sv
+../../checkers/lntl_mac_chk.sv
 tb_mac.sv

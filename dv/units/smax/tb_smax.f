@@ -1,3 +1,4 @@
 -F ../../../rtl/lntl_smax.f
--F ../../checkers/checkers.f
+../../checkers/lntl_res_fifo_chk.sv
+../../checkers/lntl_smax_chk.sv
 tb_smax.sv
