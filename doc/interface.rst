@@ -184,7 +184,9 @@ held for every beat of the frame.
 Ingress keeps two frame buffers and takes one beat a cycle while a buffer is
 free. The sequencer takes a buffered frame when the output has a free mask
 slot, so a stalled mask stream backs up into the frame buffers and then into
-TREADY. TREADY is low while both buffers are full. A beat whose TUSER ends a
+TREADY. A one-beat input stage sits ahead of the buffers. While both buffers
+are full the stage still takes one beat, which it holds until a buffer frees,
+and TREADY is low from the cycle after that beat. A beat whose TUSER ends a
 frame early, or ends the dropping of extra beats, costs one more cycle in
 which TREADY is low. TREADY never depends on TVALID, TDATA or TUSER in the
 same cycle.
@@ -621,7 +623,9 @@ with an empty log both read as 0 and nothing is removed.
      - Field
    * - LOG_DATA0
      - 1:0
-     - LAYER, network layer of the event (0 where it has none)
+     - LAYER, layer of the page table for KV kinds and layer in progress for
+       DEADLINE, 0 for every other kind (a weight record is located by its
+       line)
    * - LOG_DATA0
      - 5:4
      - WORD, 64-bit word within the line (0 where it has none)
