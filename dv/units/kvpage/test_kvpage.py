@@ -1109,3 +1109,30 @@ async def test_pass_rate(dut):
         seq = (seq + 1) % 65536
     await bench.finish()
     assert worst <= 1.1, f"a pass took {worst:.2f} cycles per half-line"
+
+
+@cocotb.test()
+async def test_errors_then_abort(dut):
+    """Words found bad or corrected in early layers, then an abort in a later layer: skip, retire and write back."""
+    bench = KvBench(dut, 24)
+    await bench.start()
+    rng = bench.rng
+    seq = rng.randint(0, 65535)
+    for index in range(40):
+        await bench.frame(seq, flush=index == 0)
+        seq = (seq + 1) % 65536
+    for trial in range(8):
+        await bench.wait_quiet()
+        for _ in range(rng.randint(1, 3)):
+            layer, page, mask, is_ping = rng.choice([p for p in live_pages(bench.model) if p[0] < 2])
+            slot = rng.choice([s for s in range(16) if mask >> s & 1])
+            line = rng.randint(0, 3) * 8 + slot // 2
+            _, bits = slot_bits(rng, slot, rng.choice((1, 2)))
+            bench.inject(rng.choice("kv"), page, line, data_bits=bits)
+        await bench.frame(seq, mode="abort", abort_layer=rng.randint(2, 3))
+        seq = (seq + 1) % 65536
+        for _ in range(3):
+            await bench.frame(seq)
+            seq = (seq + 1) % 65536
+    dut._log.info("retired pages: %s", sorted(bench.model.retired))
+    await bench.finish(check_events=True)
