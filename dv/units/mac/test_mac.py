@@ -585,3 +585,26 @@ async def test_idle_tracks_work(dut):
     if violations:
         bench.error(f"idle high in {len(violations)} cycles with results in flight, first at cycle {violations[0]}")
     await bench.finish()
+
+
+@cocotb.test()
+async def test_no_bubble_across_commands(dut):
+    """Queued commands follow each other with no idle cycle between their operand streams."""
+    bench = MacBench(dut, 1006)
+    await bench.start()
+    bench.throttle_all(0.0)
+    bench.set_q(random_q(bench.rng))
+    for _ in range(3):
+        bench.proj_command(64, 4)
+        bench.proj_command(64, 4)
+        bench.proj_command(64, 4)
+        for head in range(4):
+            bench.score_command(head, 129)
+        bench.proj_command(16, 8)
+    await bench.drain()
+    pairs = sorted(bench.act_fire.cycles + bench.key_fire.cycles)
+    span = pairs[-1] - pairs[0] + 1
+    dut._log.info("%d operand pairs in %d cycles", len(pairs), span)
+    if span != len(pairs):
+        bench.error(f"{len(pairs)} operand pairs took {span} cycles")
+    await bench.finish()

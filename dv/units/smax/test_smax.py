@@ -499,3 +499,56 @@ async def test_idle_tracks_work(dut):
     if violations:
         bench.error(f"idle high in {len(violations)} cycles with a pass in flight, first at cycle {violations[0]}")
     await bench.finish()
+
+
+@cocotb.test()
+async def test_score_rate(dut):
+    """With no stalls the unit takes about one score per cycle, across blocks and head boundaries."""
+    bench = SmaxBench(dut, 1005)
+    await bench.start()
+    rng = bench.rng
+    worst = 0.0
+    for layer in range(4):
+        start = len(bench.score.accepted)
+        total = 0
+        positions = []
+        for head in range(4):
+            blocks = page_blocks(rng)
+            total += sum(len(block) for block in blocks)
+            for b, block in enumerate(blocks):
+                for e in range(len(block)):
+                    where = "first of a head" if b == 0 and e == 0 else "first of a block" if e == 0 else "in a block"
+                    positions.append(f"head {head}, block {b} of {len(blocks)} ({len(block)} entries), {where}")
+            bench.head_pass(head, blocks)
+        await bench.drain()
+        cycles = bench.score.accepted[start:]
+        span = cycles[-1] - cycles[0] + 1
+        worst = max(worst, span / total)
+        dut._log.info("layer %d: %d scores taken in %d cycles", layer, total, span)
+        for index in range(1, len(cycles)):
+            if cycles[index] - cycles[index - 1] > 1:
+                dut._log.info("  %d idle cycles before score %d (%s)", cycles[index] - cycles[index - 1] - 1,
+                              index, positions[index])
+    await bench.finish()
+    assert worst <= 1.1, f"scores taken at {worst:.2f} cycles each"
+
+
+@cocotb.test()
+async def test_score_rate_full_window(dut):
+    """Full windows (seven closed pages and the ping, 129 entries a head): one score per cycle."""
+    bench = SmaxBench(dut, 1007)
+    await bench.start()
+    rng = bench.rng
+    score = score_maker(rng)
+    start = len(bench.score.accepted)
+    for layer in range(2):
+        for head in range(4):
+            blocks = [[Entry(s, score(), True, random_value(rng), True) for s in range(16)] for _ in range(8)]
+            blocks[-1].append(Entry(rng.randint(0, 15), score(), True, random_value(rng), True, own=True))
+            bench.head_pass(head, blocks)
+    await bench.drain()
+    cycles = bench.score.accepted[start:]
+    span = cycles[-1] - cycles[0] + 1
+    dut._log.info("%d scores taken in %d cycles", len(cycles), span)
+    await bench.finish()
+    assert span <= len(cycles) + 8, f"{len(cycles)} scores took {span} cycles"
