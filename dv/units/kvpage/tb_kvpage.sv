@@ -59,9 +59,9 @@ module tb_kvpage
     output logic              ev_log_drop,
 
     // RAM ACCESS, K BANKS THEN V BANKS
-    output logic [  2*KvBanks-1:0] ram_req,
-    output logic [  2*KvBanks-1:0] ram_we,
-    output logic [2*KvBanks*8-1:0] ram_addr
+    output logic [2*KvBanks-1:0] ram_req,
+    output logic [2*KvBanks-1:0] ram_we,
+    output logic [2*KvBanks*BankAddrW-1:0] ram_addr
 );
 
   lntl_kvcmd_if kv_cmd ();
@@ -125,10 +125,10 @@ module tb_kvpage
   for (genvar b = 0; b < KvBanks; b++) begin : g_ram_probe
     assign ram_req[b] = u_kvpage.g_kbank[b].u_ram.req_i;
     assign ram_we[b] = u_kvpage.g_kbank[b].u_ram.we_i;
-    assign ram_addr[8*b+:8] = u_kvpage.g_kbank[b].u_ram.addr_i;
+    assign ram_addr[BankAddrW*b+:BankAddrW] = u_kvpage.g_kbank[b].u_ram.addr_i;
     assign ram_req[KvBanks+b] = u_kvpage.g_vbank[b].u_ram.req_i;
     assign ram_we[KvBanks+b] = u_kvpage.g_vbank[b].u_ram.we_i;
-    assign ram_addr[8*(KvBanks+b)+:8] = u_kvpage.g_vbank[b].u_ram.addr_i;
+    assign ram_addr[BankAddrW*(KvBanks+b)+:BankAddrW] = u_kvpage.g_vbank[b].u_ram.addr_i;
   end
 
   lntl_kvpage u_kvpage (

@@ -15,6 +15,7 @@ OP_BEGIN, OP_PASS, OP_COMMIT, OP_SKIP = range(4)
 LAYERS = 4
 BANKS = 5
 BANK_ROWS = 256
+BANK_ADDR_BITS = 8
 PAGES = 40
 PAGE_LINES = 32
 PASS_TIMEOUT = 6000  # cycles for one pass to deliver its beats
@@ -174,7 +175,7 @@ class KvBench:
             if not req >> port & 1:
                 continue
             half = "k" if port < BANKS else "v"
-            row = addr_all >> (8 * port) & 0xFF
+            row = addr_all >> (BANK_ADDR_BITS * port) & (BANK_ROWS - 1)
             page = page_of(port % BANKS, row)
             write = we_all >> port & 1
             problem = None
