@@ -16,6 +16,7 @@ LAYERS = 4
 BANKS = 5
 BANK_ROWS = 256
 BANK_ADDR_BITS = 8
+PAGES_FIELD = 64  # page field of a log record, six bits
 PAGES = 40
 PAGE_LINES = 32
 PASS_TIMEOUT = 6000  # cycles for one pass to deliver its beats
@@ -45,6 +46,7 @@ class KvBench:
         self.log_kinds = collections.Counter()
         self.log_drops = 0
         self.records = []
+        self.full_records = []
         self.log_stall = None
         self.sent = 0
 
@@ -166,6 +168,8 @@ class KvBench:
                 kind = lntl_model.EVENTS[read_int(dut.ev_kind)]
                 self.log_kinds[kind] += 1
                 self.records.append((kind, read_int(dut.ev_layer), read_int(dut.ev_seq), read_int(dut.ev_word)))
+                self.full_records.append(
+                    (kind, read_int(dut.ev_layer), read_int(dut.ev_where), read_int(dut.ev_word), read_int(dut.ev_seq)))
             if read_int(dut.ev_log_drop):
                 self.log_drops += 1
 
@@ -1137,3 +1141,29 @@ async def test_errors_then_abort(dut):
             seq = (seq + 1) % 65536
     dut._log.info("retired pages: %s", sorted(bench.model.retired))
     await bench.finish(check_events=True)
+
+
+@cocotb.test()
+async def test_event_log_where(dut):
+    """Log records name the page and line ({page, line}) of a KV word, and the page of a retirement."""
+    bench = KvBench(dut, 25)
+    await bench.start()
+    await error_frames(bench, 30, 2)
+    expected = collections.Counter()
+    for kind, layer, page, _half, line, word, seq in bench.model.log:
+        if kind in ("EvKvCe", "EvKvUe"):
+            expected[(kind, layer, page, line, word, seq)] += 1
+        elif kind == "EvKvRetire":
+            expected[(kind, layer, page, None, None, seq)] += 1
+    seen = collections.Counter()
+    for kind, layer, where, word, seq in bench.full_records:
+        page = where >> 5 & (PAGES_FIELD - 1)
+        if kind in ("EvKvCe", "EvKvUe"):
+            seen[(kind, layer, page, where & (PAGE_LINES - 1), word, seq)] += 1
+        elif kind == "EvKvRetire":
+            seen[(kind, layer, page, None, None, seq)] += 1
+    missing = expected - seen
+    extra = seen - expected
+    dut._log.info("records compared: %d", sum(expected.values()))
+    assert not missing and not extra, \
+        f"log records differ from the model: missing {sorted(missing.items())[:4]}, extra {sorted(extra.items())[:4]}"
