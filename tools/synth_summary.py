@@ -30,7 +30,7 @@ def one(pattern, text, where):
 
 def unit_of(pin):
     parts = pin.split("/")
-    return parts[0] if len(parts) > 1 else "(port)"
+    return parts[0] if len(parts) > 1 else "ports"
 
 
 # CONSTRAINTS
@@ -170,7 +170,7 @@ def write_summary(out, data):
     ]
     for item in data["paths"]:
         lines.append(f"  {item['slack_ps']:10.1f}  {item['start']}  ->  {item['end']}  ({item['cells']} cells)")
-    lines += ["", "worst endpoint per unit (ideal clock, before repair)"]
+    lines += ["", "worst endpoint per unit (ideal clock, before repair; full paths in reports/path_<unit>.txt)"]
     for item in data["units"]:
         lines.append(
             f"  {item['unit']:<10} {item['slack_ps']:10.1f}  {item['failing_endpoints']:6d} failing  "
@@ -202,8 +202,14 @@ def main():
             "stat": parse_stat(args.reports / "synth_stat.txt"),
             "paths": parse_paths(args.reports / "paths.txt", 5),
             "units": per_unit(parse_endpoints(args.reports / "endpoints.txt")),
+            "unit_paths": {},
             "estimate": parse_estimate(args.reports / "estimate.txt"),
         }
+        for unit in data["units"]:
+            path = parse_paths(args.reports / f"path_{unit['unit']}.txt", 1)[0]
+            if path["end"] != unit["end"]:
+                raise ReportError(f"path_{unit['unit']}.txt ends at {path['end']}, not at {unit['end']}")
+            data["unit_paths"][unit["unit"]] = path
         worst = one(r"^worst slack (-?[\d.]+)$", read(args.reports / "worst_slack.txt"), "worst_slack.txt")
         if abs(float(worst) - data["log"]["ideal_worst_slack_ps"]) > 0.01:
             raise ReportError(f"worst slack {worst} differs from the log's {data['log']['ideal_worst_slack_ps']}")
