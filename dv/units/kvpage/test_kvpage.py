@@ -1167,3 +1167,37 @@ async def test_event_log_where(dut):
     dut._log.info("records compared: %d", sum(expected.values()))
     assert not missing and not extra, \
         f"log records differ from the model: missing {sorted(missing.items())[:4]}, extra {sorted(extra.items())[:4]}"
+
+
+@cocotb.test()
+async def test_key_held(dut):
+    """K held back at the start of each pass while V is free: the streams stay correct and complete."""
+    bench = KvBench(dut, 26)
+    await bench.start()
+    rng = bench.rng
+    seq = rng.randint(0, 65535)
+    for index in range(24):
+        await bench.frame(seq, flush=index == 0)
+        seq = (seq + 1) % 65536
+
+    async def release_later(done_layer):
+        bench.key.throttle.set(1.0, 1)
+
+    for index in range(4):
+        bench.key.throttle.set(1.0, 1)
+        release = cocotb.start_soon(hold_then_release(bench, rng.randint(50, 400)))
+        await bench.frame(seq, after_pass=release_later)
+        release.cancel()
+        bench.key.throttle.set(0.0)
+        seq = (seq + 1) % 65536
+    await bench.finish()
+
+
+async def hold_then_release(bench, cycles):
+    """Releases K after a hold at the start of every pass of the frame."""
+    while True:
+        for _ in range(cycles):
+            await RisingEdge(bench.clk)
+        bench.key.throttle.set(0.0)
+        while bench.key.throttle.stall == 0.0:
+            await RisingEdge(bench.clk)
