@@ -1,27 +1,26 @@
 // Testbench shell of the top level: the clock runs in the simulator and cocotb drives the ports.
 module lntl_attn_tb
   import lntl_pkg::*;
-;
-  timeunit 1ns; timeprecision 1ps;
+();
 
   localparam realtime HalfPeriod = 0.938ns;  // 533 MHz
 
-  logic clk_i;
-  logic rst_ni;
+  logic              clk_i;
+  logic              rst_ni;
 
   // FEATURE STREAM
-  logic [127:0] s_axis_feat_tdata;
-  logic [ 15:0] s_axis_feat_tuser;
-  logic         s_axis_feat_tlast;
-  logic         s_axis_feat_tvalid;
-  logic         s_axis_feat_tready;
+  logic [     127:0] s_axis_feat_tdata;
+  logic [      15:0] s_axis_feat_tuser;
+  logic              s_axis_feat_tlast;
+  logic              s_axis_feat_tvalid;
+  logic              s_axis_feat_tready;
 
   // MASK STREAM
-  logic [127:0] m_axis_mask_tdata;
-  logic [ 16:0] m_axis_mask_tuser;
-  logic         m_axis_mask_tlast;
-  logic         m_axis_mask_tvalid;
-  logic         m_axis_mask_tready;
+  logic [     127:0] m_axis_mask_tdata;
+  logic [      16:0] m_axis_mask_tuser;
+  logic              m_axis_mask_tlast;
+  logic              m_axis_mask_tvalid;
+  logic              m_axis_mask_tready;
 
   // WEIGHT LOAD
   logic [AxiIdW-1:0] m_axi_arid;
@@ -41,20 +40,21 @@ module lntl_attn_tb
   logic              m_axi_rready;
 
   // CONTROL
-  logic        s_apb_psel;
-  logic        s_apb_penable;
-  logic        s_apb_pwrite;
-  logic [11:0] s_apb_paddr;
-  logic [31:0] s_apb_pwdata;
-  logic [ 3:0] s_apb_pstrb;
-  logic [ 2:0] s_apb_pprot;
-  logic [31:0] s_apb_prdata;
-  logic        s_apb_pready;
-  logic        s_apb_pslverr;
-  logic        irq_o;
+  logic              s_apb_psel;
+  logic              s_apb_penable;
+  logic              s_apb_pwrite;
+  logic [      11:0] s_apb_paddr;
+  logic [      31:0] s_apb_pwdata;
+  logic [       3:0] s_apb_pstrb;
+  logic [       2:0] s_apb_pprot;
+  logic [      31:0] s_apb_prdata;
+  logic              s_apb_pready;
+  logic              s_apb_pslverr;
+  logic              irq_o;
 
   // CLOCK
-  // A clock driven from Python costs two callbacks a cycle, which slowed the top-level runs about fourfold.
+  // A clock driven from Python costs two callbacks a cycle, which more than doubled the run time of the
+  // top-level tests.
   initial clk_i = 1'b0;
   always #(HalfPeriod) clk_i = ~clk_i;
 
