@@ -1,3 +1,5 @@
+import copy
+
 import cocotb
 
 import stimulus
@@ -142,6 +144,37 @@ async def kv_rotated_page_commit(dut):
 async def kv_rotated_page_abort(dut):
     """The same error, with a deadline expiring in the last feed-forward pass of that frame."""
     await rotate_case(dut, abort=True)
+
+
+@cocotb.test()
+async def kv_pong_in_flight(dut):
+    """Double-bit error written into the pong while its frame still runs, after the last layer's
+    pass: the frame commits the page, and the next frame finds the error."""
+    frames = stimulus.features("tones_b")
+    env = await start_env(dut, bound_cycles=LOAD_CYCLES + 24 * FRAME_CYCLES)
+    await env.load(stimulus.weights_image("b"), expect_ok=True)
+    seq = await run_frames(env, frames[:8], 0x4400)
+    latency = await frame_latency(env)
+
+    probe = copy.deepcopy(env.board.engine)
+    probe.frame(seq, frames[8])
+    pong = probe.kv.ping_page(3)
+    line = kv_line_of(1, seq % 16)
+    positions = double(slot_words(seq % 16)[0])
+    item = env.send_frame(seq, frames[8])
+    seq += 1
+    await item.done.wait()
+    await env.cycles(latency - 900)
+    assert env.board.outstanding() == 1, "the frame ended before the injection"
+    env.ram.flip_kv("k", pong, line, positions)
+    env.board.call("inject_kv", "k", pong, line, positions, [])
+    await env.wait_frame_quiet()
+    assert not env.board.history[-1][0].fallback
+
+    seq = await run_frames(env, frames[9:15], seq)
+    assert pong in env.board.engine.kv.retired
+    await expect_counters(env, ["EvKvUe", "EvKvRetire"])
+    env.check()
 
 
 @cocotb.test()
