@@ -1,0 +1,138 @@
+"""Draws RTL lines for the mutant table and picks each one's fault.
+
+Lines are drawn once with shuf from a fixed random source, half from control
+logic and half from datapath logic. Existing rows are kept; a new draw only adds
+rows. Usage: draw.py COUNT_CONTROL COUNT_DATA SEED
+"""
+
+import csv
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "table.csv"
+FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
+
+# fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r">=", ">"),
+    (r"(?<![+])\+(?![+:])", "-"),
+    (r"(?<![-])-(?![-:>])", "+"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+    (r"(?<![|])\|(?![|])", "&"),
+    (r"(?<![&])&(?![&])", "|"),
+    (r"\^", "&"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\bif\b|\bcase\b|state|valid|ready|busy|idle|abort|fire|done|last|fin|count|credit|full|empty"
+    r"|pending|flush|bypass|begun|load|rst_ni|ptr|live|take|grant|select|active",
+    re.IGNORECASE,
+)
+
+# the test that each unit's mutants run against
+UNIT_TESTS = {
+    "lntl_mac": "test-unit-mac",
+    "lntl_csa_tree": "test-unit-mac",
+    "lntl_lns8": "test-unit-mac",
+    "lntl_res_fifo": "test-unit-mac",
+    "lntl_smax": "test-unit-smax",
+    "lntl_kv": "test-unit-kvpage",
+    "lntl_csr": "test-top-test_top_regs",
+    "lntl_ingress": "test-top-test_top_regs",
+    "lntl_wmem": "test-top-test_top_errors",
+    "lntl_fifo": "test-top-test_top_errors",
+    "lntl_crc32": "test-top-test_top_errors",
+    "lntl_secded": "test-top-test_top_errors",
+}
+
+
+def unit_test(path):
+    name = Path(path).stem
+    for prefix, target in UNIT_TESTS.items():
+        if name.startswith(prefix):
+            return target
+    return "test-top-test_top"
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    if "<=" in code and re.search(r"\w\s*<=", code) and "if" not in code:
+        # a nonblocking assignment: mutate only the right-hand side
+        lhs, rhs = code.split("<=", 1)
+        prefix = lhs + "<="
+    else:
+        prefix, rhs = "", code
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, rhs)
+        if match:
+            new_rhs = rhs[: match.start()] + replacement + rhs[match.end():]
+            return prefix + new_rhs + text[len(code):]
+    return None
+
+
+def candidates():
+    rows = []
+    files = sorted(p for p in (ROOT / "rtl").glob("lntl_*.sv")
+                   if not p.stem.endswith("_if") and p.stem not in ("lntl_pkg", "lntl_tab_pkg", "lntl_attn"))
+    for path in files:
+        lines = path.read_text().splitlines()
+        for number, text in enumerate(lines, start=1):
+            stripped = text.strip()
+            if not stripped or stripped.startswith("//") or stripped.startswith(("import", "localparam", "parameter")):
+                continue
+            if stripped.startswith(("input", "output", "logic", "typedef", "module", "end", "begin")):
+                continue
+            new = mutate(text)
+            if new is None or new == text:
+                continue
+            kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
+            rows.append((str(path.relative_to(ROOT)), number, kind, text, new))
+    return rows
+
+
+def shuf(items, count, seed):
+    source = ROOT / "build" / f"shuf-seed-{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((str(seed) * 4096).encode())
+    text = "\n".join(str(i) for i in range(len(items))) + "\n"
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                         input=text, capture_output=True, text=True, check=True).stdout
+    return [items[int(i)] for i in out.split()]
+
+
+def main():
+    count_control, count_data, seed = (int(a) for a in sys.argv[1:4])
+    existing = []
+    if TABLE.exists():
+        with TABLE.open() as handle:
+            existing = list(csv.DictReader(handle))
+    taken = {(row["file"], int(row["line"])) for row in existing}
+    pool = [c for c in candidates() if (c[0], c[1]) not in taken]
+    drawn = (shuf([c for c in pool if c[2] == "control"], count_control, seed)
+             + shuf([c for c in pool if c[2] == "data"], count_data, seed))
+    next_id = 1 + max((int(row["id"]) for row in existing), default=0)
+    for path, number, kind, old, new in drawn:
+        existing.append({"id": next_id, "file": path, "line": number, "kind": kind,
+                         "old": old.strip(), "new": new.strip(), "test": unit_test(path)})
+        next_id += 1
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer.writeheader()
+        writer.writerows(existing)
+    print(f"{len(drawn)} rows drawn, {len(existing)} in the table")
+
+
+if __name__ == "__main__":
+    main()
