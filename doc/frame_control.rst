@@ -196,8 +196,7 @@ The 32-bit counters wrap. Lane utilization is ``mac_busy_cycles`` over
 ``phase_cycles``.
 
 The main top-level test (``make test-top``, test ``main``) measures both
-targets over 300 frames. With a full window (116 frames besides the own slot)
-it gave:
+targets over 300 frames. Over its frames with a full window it gave:
 
 .. list-table::
    :header-rows: 1
@@ -207,10 +206,10 @@ it gave:
      - Measured
    * - last input beat to last mask beat
      - at most 18,000 cycles
-     - 11,229 cycles
+     - 11,422 cycles (worst)
    * - lane utilization over the projection and attention phases
      - at least 80%
-     - 94.3%
+     - 94.3% (lowest)
 
 Checkers
 --------
