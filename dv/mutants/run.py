@@ -11,6 +11,7 @@ import shutil
 import subprocess
 import sys
 import xml.etree.ElementTree as ET
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -74,6 +75,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="")
     parser.add_argument("--ids", default="")
+    parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     with TABLE.open() as handle:
         rows = list(csv.DictReader(handle))
@@ -86,25 +88,27 @@ def main():
     if not rows:
         print("FAIL: no mutant selected")
         return 1
-    survivors = 0
-    for row in rows:
-        target = ROOT / "build" / "mutants" / f"m{row['id']}"
-        copy_tree(target)
-        if not apply(target, row):
-            print(f"mutant {row['id']}: line gone ({row['file']}:{row['line']})")
-            survivors += 1
-            continue
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(run_one, rows))
+    survivors = sum(1 for result in results if result != "killed")
+    print(f"{len(rows) - survivors} passed, {survivors} failed")
+    return 1 if survivors else 0
+
+
+def run_one(row):
+    target = ROOT / "build" / "mutants" / f"m{row['id']}"
+    copy_tree(target)
+    if not apply(target, row):
+        result = "line gone"
+    else:
         try:
             subprocess.run(["make", "-C", str(target), row["test"], f"BUILD={target}/build"],
                            capture_output=True, text=True, timeout=TIME_LIMIT)
             result = outcome(target / "build")
         except subprocess.TimeoutExpired:
             result = "timeout"
-        print(f"mutant {row['id']} {row['file']}:{row['line']} {row['test']}: {result}")
-        if result != "killed":
-            survivors += 1
-    print(f"{len(rows) - survivors} passed, {survivors} failed")
-    return 1 if survivors else 0
+    print(f"mutant {row['id']} {row['file']}:{row['line']} {row['test']}: {result}", flush=True)
+    return result
 
 
 if __name__ == "__main__":
