@@ -39,8 +39,7 @@ module lntl_post_norm
     NormSum,
     NormTotal,
     NormLead,
-    NormExp,
-    NormRms,
+    NormScale,
     NormOut
   } norm_state_e;
 
@@ -307,19 +306,18 @@ module lntl_post_norm
   // SCALE
   logic [4:0] total_lead_q;
   logic [15:0] total_mant_q;
-  wide_exp_t total_exp_q;
+  exp2_t top_bias_q;
   exp2_t rms2_q;  // twice log2 of the RMS, in eighths
 
+  // rms2 = 2 top + wide_exp(total) - 48, and the wide exponent is 8 lead - 128 + frac
   always_ff @(posedge clk_i) begin
     if (state_q == NormLead) begin
       total_lead_q <= lead_one(32'(total_q));
       total_mant_q <= mantissa(32'(total_q), lead_one(32'(total_q)));
+      top_bias_q   <= exp2_t'(top_q) * 2 - exp2_t'(176);
     end
-    if (state_q == NormExp) begin
-      total_exp_q <= join_exp(total_lead_q, round_frac(total_mant_q));
-    end
-    if (state_q == NormRms) begin
-      rms2_q <= exp2_t'(top_q) * 2 + exp2_t'(total_exp_q) - exp2_t'(48);
+    if (state_q == NormScale) begin
+      rms2_q <= exp2_t'({total_lead_q, 3'b000}) + exp2_t'(round_frac(total_mant_q)) + top_bias_q;
     end
   end
 
@@ -334,22 +332,34 @@ module lntl_post_norm
     return saturate(neg ^ gain_code[CodeW-1], wide_exp_t'(sum >>> 1));
   endfunction
 
+  // The group's operands are registered first, so the select stays out of the add.
+  logic out_valid_q;
+  logic [GroupW-1:0] out_group_q;
+  wide_exp_t out_exp_q[Lanes];
+  logic [Lanes-1:0] out_neg_q;
+  logic [Lanes-1:0] out_zero_q;
+  slice_t out_gain_q;
+
   always_ff @(posedge clk_i) begin
-    if (state_q == NormOut) begin
+    if (!rst_ni || abort_i) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= state_q == NormOut;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_group_q <= group_q;
+    for (int m = 0; m < Lanes; m++) begin
+      out_exp_q[m]  <= exp_q[{group_q, 4'(m)}];
+      out_neg_q[m]  <= neg_q[{group_q, 4'(m)}];
+      out_zero_q[m] <= zero_q[{group_q, 4'(m)}];
+    end
+    out_gain_q <= gain_q[group_q];
+    if (out_valid_q) begin
       for (int m = 0; m < Lanes; m++) begin
-        h_q[(Lanes*group_q+m)*CodeW+:CodeW] <= scale(
-            exp_q[{
-              group_q, 4'(m)
-            }],
-            neg_q[{
-              group_q, 4'(m)
-            }],
-            zero_q[{
-              group_q, 4'(m)
-            }],
-            gain_q[group_q][m*CodeW+:CodeW],
-            rms2_q
-        );
+        h_q[(Lanes*out_group_q+m)*CodeW+:CodeW] <=
+            scale(out_exp_q[m], out_neg_q[m], out_zero_q[m], out_gain_q[m*CodeW+:CodeW], rms2_q);
       end
     end
   end
@@ -365,7 +375,7 @@ module lntl_post_norm
       group_q  <= '0;
       h_done_o <= 1'b0;
     end else begin
-      h_done_o <= norm_done;
+      h_done_o <= out_valid_q && out_group_q == GroupW'(Groups - 1);
       unique case (state_q)
         NormIdle: begin
           group_q <= '0;
@@ -389,9 +399,8 @@ module lntl_post_norm
             state_q <= NormLead;
           end
         end
-        NormLead: state_q <= NormExp;
-        NormExp:  state_q <= NormRms;
-        NormRms:  state_q <= NormOut;
+        NormLead:  state_q <= NormScale;
+        NormScale: state_q <= NormOut;
         default: begin
           group_q <= group_q + 1'b1;
           if (norm_done) begin
@@ -404,6 +413,6 @@ module lntl_post_norm
 
   assign ready_o = state_q == NormIdle;
   assign idle_o = state_q == NormIdle && !s1_valid_q && !e1_valid_q && !e2_valid_q &&
-      !e3_valid_q && !e4_valid_q && !x_done_q && !h_done_o;
+      !e3_valid_q && !e4_valid_q && !x_done_q && !out_valid_q && !h_done_o;
 
 endmodule
