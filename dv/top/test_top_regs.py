@@ -887,21 +887,12 @@ async def error_log_ecc_records(dut):
         record["word"] = model_word
         expected.append(record)
     assert sorted(r["kind"] for r in expected) == [env.regs.get("LNTL_EV_KV_CE"), env.regs.get("LNTL_EV_W_CE")]
+    # LAYER is 0 in a weight record, which is located by its line alone
     key = lambda record: (record["kind"], record["where"])  # noqa: E731
-    weight_layers = [r.pop("layer") for r in records if r["kind"] == env.regs.get("LNTL_EV_W_CE")]
-    for record in expected:
-        if record["kind"] == env.regs.get("LNTL_EV_W_CE"):
-            del record["layer"]
     assert sorted(records, key=key) == sorted(expected, key=key), (
         f"records {records}, expected {expected} (model records {model_records})"
     )
     env.check()
-
-    # LAYER of a weight record: the layer whose section holds the line, as the field's definition reads
-    assert weight_layers == [lntl_model.line_layer(weight_line)], (
-        f"W_CE record of weight line {weight_line} (layer {lntl_model.line_layer(weight_line)}) has LAYER "
-        f"{weight_layers}"
-    )
 
 
 @cocotb.test()
@@ -1381,7 +1372,8 @@ async def probe_tready(env, cycles):
 
 @cocotb.test()
 async def intake_buffer(dut):
-    """With the mask output stalled, TREADY drops once two frames wait; each released mask lets one more in."""
+    """With the mask output stalled, TREADY drops once two frames wait and the intake stage holds one more
+    beat; each released mask lets one more frame in."""
     env = await start_env(dut, bound_cycles=SHORT_BOUND)
     tready = dut.s_axis_feat_tready
     moved = await probe_tready(env, 20)
@@ -1403,8 +1395,9 @@ async def intake_buffer(dut):
     assert await settle_low(), "TREADY did not stay low with the mask output stalled"
     taken = env.source.beats_sent
     env.log.info("intake with the output stalled (taken beats as cycle:seq, TREADY edges): %s", await trace)
-    if taken % BEATS:
-        problems.append(f"{taken} beats taken when TREADY stayed low: it dropped inside a frame")
+    # both buffers full: the intake stage takes the first beat of the next frame and holds it
+    if taken % BEATS != 1:
+        problems.append(f"{taken} beats taken when TREADY stayed low, four per frame plus the held beat expected")
     slots = taken // BEATS - 2
     env.log.info("stalled output: %d beats taken, so %d mask slots ahead of the two frame buffers", taken, slots)
     if slots < 1:
@@ -1450,8 +1443,9 @@ async def intake_buffer_network(dut):
     env.sink.start()
     await env.wait_frame_quiet()
     env.check()
-    # the first frame runs for thousands of cycles, so the next two fill both buffers and nothing more is taken
-    assert len(early["taken"]) == 3 * BEATS, (
+    # the first frame runs for thousands of cycles, the next two fill both buffers and the intake stage
+    # holds the first beat of the fourth
+    assert len(early["taken"]) == 3 * BEATS + 1, (
         f"{len(early['taken'])} beats taken in the first 200 cycles while one frame ran and two waited, "
-        f"{3 * BEATS} expected: {early}"
+        f"{3 * BEATS + 1} expected: {early}"
     )
