@@ -75,8 +75,9 @@ Score side
   head's running maximum. The new maximum and the right shift for the sums
   (the increase, clamped at 31) are written into a block record. The first
   block of a head starts a new running maximum and has no shift.
-- Four block records are kept. A score that opens a block waits for a free
-  record, which bounds a run of one-entry blocks.
+- There is a block record for every ring entry, 34 in all. A block keeps at
+  least one entry in the ring until its last value is taken, so the records
+  cannot run out before the ring does, and a score waits only for ring space.
 
 Because the running maximum of the score side is stored per block, the
 scores of head h+1 can enter while the values of head h are still being
@@ -136,6 +137,13 @@ Note that the V stream must be able to run behind the K stream. The values of
 a block can only be taken about 11 cycles after the block's last key beat
 entered the MAC, and the score ring lets the K stream run up to two blocks
 ahead of the values.
+
+With no stall on any stream, the values of a block start three cycles after
+its last score, so they trail the scores by at most 19 entries. Short blocks
+behind a long one are then held only by ring space, and passes shaped like
+the cache's, sparse or full, are taken at one score a cycle
+(``make test-unit-smax``, tests ``test_score_rate`` and
+``test_score_rate_full_window``).
 
 Abort
 -----

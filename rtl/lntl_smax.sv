@@ -13,7 +13,7 @@ module lntl_smax
   localparam int unsigned Entries = 34;  // two blocks of 17
   localparam int unsigned EntryW = $clog2(Entries);
   localparam int unsigned UsedW = $clog2(Entries + 1);
-  localparam int unsigned Records = 4;
+  localparam int unsigned Records = Entries;  // a block holds an entry until its record is free
   localparam int unsigned RecordW = $clog2(Records);
   localparam int unsigned PeakW = 15;  // ceil(score / 2^18), -8192..8192
   localparam int unsigned ShiftW = 5;
@@ -54,11 +54,11 @@ module lntl_smax
   acc_t entry_score_q[Entries];
   logic [Entries-1:0] entry_ok_q;
 
-  // A new block also needs a free record, so that a run of short blocks cannot overrun them.
-  assign score.ready = rst_ni && !abort.abort && used_q != UsedW'(Entries)
-      && (in_block_q || blocks_q != (RecordW + 1)'(Records));
-  assign score_take = score.valid && score.ready;
-  assign score_end = score.meta.block_last || score.meta.pass_last;
+  // Every block in flight keeps an entry in the ring and there is a record per entry, so ring
+  // space is the only limit and a run of short blocks behind a long one is taken at full rate.
+  assign score.ready = rst_ni && !abort.abort && used_q != UsedW'(Entries);
+  assign score_take  = score.valid && score.ready;
+  assign score_end   = score.meta.block_last || score.meta.pass_last;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || abort.abort) begin
@@ -71,7 +71,7 @@ module lntl_smax
       score_write_q <= (score_write_q == EntryW'(Entries - 1)) ? '0 : score_write_q + 1'b1;
       in_block_q <= !score_end;
       if (score_end) begin
-        block_write_q <= block_write_q + 1'b1;
+        block_write_q <= (block_write_q == RecordW'(Records - 1)) ? '0 : block_write_q + 1'b1;
       end
       if (score.meta.pass_last) begin
         new_head_q <= 1'b1;
@@ -258,12 +258,23 @@ module lntl_smax
   logic signed [PeakW:0] high;
   logic signed [WeightExpW-1:0] weight_exp;
   lns8_t weight;
+  logic record_done;
 
-  assign record = records_q[block_read_q];
-  assign value.ready = rst_ni && !abort.abort && record_done_q[block_read_q]
-      && credit_q != CreditW'(OutDepth);
-  assign value_take = value.valid && value.ready;
-  assign value_end = value.meta.block_last || value.meta.pass_last;
+  // RECORD SELECT
+  always_comb begin
+    record = '0;
+    record_done = 1'b0;
+    for (int index = 0; index < Records; index++) begin
+      if (block_read_q == RecordW'(index)) begin
+        record = records_q[index];
+        record_done = record_done_q[index];
+      end
+    end
+  end
+
+  assign value.ready = rst_ni && !abort.abort && record_done && credit_q != CreditW'(OutDepth);
+  assign value_take  = value.valid && value.ready;
+  assign value_end   = value.meta.block_last || value.meta.pass_last;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || abort.abort) begin
@@ -274,13 +285,14 @@ module lntl_smax
       value_read_q  <= (value_read_q == EntryW'(Entries - 1)) ? '0 : value_read_q + 1'b1;
       block_first_q <= value_end;
       if (value_end) begin
-        block_read_q <= block_read_q + 1'b1;
+        block_read_q <= (block_read_q == RecordW'(Records - 1)) ? '0 : block_read_q + 1'b1;
       end
     end
   end
 
   // WEIGHT CODE
-  // The ring is not a power of two, so it is read through a select that cannot run past its end.
+  // The ring and the records are not a power of two, so they are read through selects that
+  // cannot run past their end.
   always_comb begin
     entry_score = '0;
     entry_ok = 1'b0;

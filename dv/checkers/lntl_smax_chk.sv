@@ -4,8 +4,8 @@ module lntl_smax_chk
 #(
     parameter int unsigned Entries = 34,
     parameter int unsigned UsedW = 6,
-    parameter int unsigned Records = 4,
-    parameter int unsigned RecordW = 2,
+    parameter int unsigned Records = 34,
+    parameter int unsigned RecordW = 6,
     parameter int unsigned OutDepth = 4,
     parameter int unsigned CreditW = 3,
     parameter int unsigned WeightExpW = 19
@@ -176,6 +176,11 @@ module lntl_smax_chk
   a_records_bound :
   assert property (@(posedge clk_i) disable iff (!checks_on) blocks_q <= (RecordW + 1)'(Records))
   else $error("more blocks in flight than records");
+
+  // The score side has no record gate of its own, which is safe only while this holds.
+  a_blocks_hold_entries :
+  assert property (@(posedge clk_i) disable iff (!checks_on) blocks_q <= (RecordW + 1)'(used_q))
+  else $error("a block in flight holds no entry of the score ring");
 
   a_credit_bound :
   assert property (@(posedge clk_i) disable iff (!checks_on) credit_q <= CreditW'(OutDepth))
