@@ -1,3 +1,5 @@
+import copy
+
 import cocotb
 from cocotb.triggers import RisingEdge
 
@@ -128,7 +130,7 @@ async def scrub_error_meets_load(dut):
     # the LOAD write swept across the scrubber's read of the line
     outcomes = []
     failures = []
-    for offset in range(max(detected - 20, 4), detected + 6, 2):
+    for offset in range(max(detected - 12, 4), detected + 5):
         await prepare()
         schedule = [
             (0, "CTRL", scrub_en),
@@ -141,14 +143,21 @@ async def scrub_error_meets_load(dut):
         busy = env.field("STATUS", "LOAD_BUSY") | env.field("STATUS", "LOAD_PENDING")
         assert reads[offset + 6] & busy, f"load not pending or busy after the LOAD write (offset {offset})"
         found = await finish(start)
-        env.send_frame(seq, frames[3 + len(outcomes)])
-        seq += 1
+        feat = frames[3 + len(outcomes)]
+        kept = copy.deepcopy(env.board.engine)
+        env.send_frame(seq, feat)
         await env.wait_frame_quiet()
         mask = env.board.history[-1][0]
         outcomes.append((offset, found, irq, mask.fallback))
         if mask.fallback:
+            # Follow the block into bypass in the model, so that later points are still checked bit-exactly.
+            kept.scrub_bypass = True
+            replay = kept.frame(seq, feat)
+            env.board.candidates = [kept]
             failures.append(f"LOAD write {offset} cycles after SCRUB_EN (scrubber record {found}): "
-                            f"mask {mask.seq:#06x} after the load has fallback 1, network expected")
+                            f"mask {mask.seq:#06x} after the load has fallback 1, network expected "
+                            f"(a model with the bypass request kept gives this mask: {replay.data == mask.data})")
+        seq += 1
     env.log.info("LOAD offset, scrubber records, irq_o cycle, fallback of the next mask: %s", outcomes)
     assert not failures, " | ".join(failures)
     assert {found for _, found, _, _ in outcomes} == {0, 1}, (
