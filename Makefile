@@ -14,7 +14,7 @@ TOP_BENCH := lntl_attn
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
 
-.PHONY: ci mutants lint lint-verilator lint-slang elab synth coverage test test-model test-units test-top \
+.PHONY: ci formal mutants lint lint-verilator lint-slang elab synth coverage test test-model test-units test-top \
         $(addprefix test-unit-,$(UNIT_BENCHES)) $(addprefix test-top-,$(TOP_MODULES)) clean
 
 ci: lint test elab
@@ -75,6 +75,12 @@ coverage:
 	  $(foreach u,$(UNIT_BENCHES),$(COVERAGE_DIR)/unit-$(u)/coverage.dat) \
 	  $(foreach m,$(TOP_MODULES),$(COVERAGE_DIR)/top-$(m)/coverage.dat) || status=1; \
 	exit $$status
+
+# FORMAL
+formal:
+	mkdir -p $(BUILD)/formal
+	cd dv/formal && sby -f -d $(BUILD)/formal/kvpage_prove kvpage.sby prove
+	cd dv/formal && sby -f -d $(BUILD)/formal/kvpage_cover kvpage.sby cover
 
 # MUTANTS (deliberate test bugs, each applied to a copy)
 MUTANT_UNITS ?= lntl_mac,lntl_lns8,lntl_csa_tree,lntl_res_fifo,lntl_smax
