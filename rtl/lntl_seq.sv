@@ -79,7 +79,7 @@ module lntl_seq
   // PROGRAM FETCH
   always_comb begin
     if (pc_q == PcBegin) begin
-      pc_next = network_q ? PcNetwork : PcFallback;
+      pc_next = (network_q && !aborted_q) ? PcNetwork : PcFallback;
     end else if (step_q.layer_end && layer_q != LastLayer) begin
       pc_next = PcLayer;
     end else begin
@@ -90,7 +90,7 @@ module lntl_seq
   always_comb begin
     unique case (state_q)
       SeqIdle:  fetch_pc = PcBegin;
-      SeqDrain: fetch_pc = PcFallback;
+      SeqDrain: fetch_pc = begun_q ? PcFallback : PcBegin;
       default:  fetch_pc = pc_next;
     endcase
   end
@@ -287,9 +287,11 @@ module lntl_seq
         end
         default: begin
           ready_q <= '0;
+          // A begin that the KV cache had not taken yet is issued now, so the frame
+          // still ages the pages and applies its flush.
           if (all_idle) begin
             state_q <= SeqRun;
-            pc_q <= PcFallback;
+            pc_q <= fetch_pc;
             step_q <= fetched;
             aborted_q <= 1'b1;
           end
@@ -317,9 +319,10 @@ module lntl_seq
         bypass_q <= !wgt_ctl.load_ok;
       end
 
+      // A word reported while a load runs belongs to the image being replaced.
       if (load_start) begin
         bypass_pending_q <= 1'b0;
-      end else if (wgt_ctl.scrub_ue || (wgt_ctl.stream_ue && !watching)) begin
+      end else if (!load_active_q && (wgt_ctl.scrub_ue || (wgt_ctl.stream_ue && !watching))) begin
         bypass_pending_q <= 1'b1;
       end else if (dispatch) begin
         bypass_pending_q <= 1'b0;

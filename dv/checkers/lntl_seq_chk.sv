@@ -191,8 +191,7 @@ module lntl_seq_chk
 
   a_end_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      handoff |-> (begins_q == 2'd1 && (ends_q == 2'd1 || kv_end)) ||
-      (begins_q == '0 && aborted_seen_q))
+      handoff |-> begins_q == 2'd1 && (ends_q == 2'd1 || kv_end))
   else $error("frame ended without exactly one begin and one commit or skip");
 
   a_network_commits :
@@ -220,14 +219,17 @@ module lntl_seq_chk
 
   a_skip_after_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      kv_valid && aborted |-> kv_cmd.op == KvSkip)
-  else $error("KV command other than a skip in the tail of an aborted frame");
+      kv_valid && aborted |-> kv_cmd.op == KvSkip || (kv_cmd.op == KvBegin && begins_q == '0))
+  else $error("KV command other than a skip or a first begin in the tail of an aborted frame");
 
   // COVER
   c_abort :
   cover property (@(posedge clk_i) disable iff (!rst_ni) abort);
   c_abort_before_begin :
   cover property (@(posedge clk_i) disable iff (!rst_ni) abort && begins_q == '0);
+  c_late_begin :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      kv_fire && kv_cmd.op == KvBegin && aborted_seen_q);
   c_commit_wins :
   cover property (@(posedge clk_i) disable iff (!rst_ni) running && expired && end_fire && network);
   c_drain_wait :
