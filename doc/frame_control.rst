@@ -81,7 +81,8 @@ store can prefetch.
      - the mask
      - a few cycles after the begin
 
-A fallback frame runs steps 0, 1 and 2. An aborted frame resumes at step 1.
+A fallback frame runs steps 0, 1 and 2. An aborted frame resumes at step 1,
+or at step 0 if the KV cache had not taken its begin.
 
 Dispatch
 --------
@@ -152,9 +153,10 @@ frame, starts an abort:
    KV cache finishes a transaction it has started, the other units drop their
    work at once, so the wait is bounded by the longest KV transaction. The
    checker ``lntl_seq_chk`` fails a wait of 4,096 cycles or more.
-#. It issues the fallback mask, then a skip together with the handoff. The
-   skip is left out when the expiry came before the KV cache accepted the
-   begin, and no second begin is issued.
+#. It issues the fallback mask, then a skip together with the handoff. When
+   the expiry came before the KV cache accepted the begin, the begin is
+   issued first, so that every dispatched frame ages the pages and applies
+   its flush. No frame has a second begin.
 
 Bypass and fade-in
 ------------------
@@ -162,7 +164,9 @@ Bypass and fade-in
 Bypass is set by reset, a load start, a failed load and an abort. An
 uncorrectable word reported by the scrubber, or by the weight stream outside
 a network frame, sets a pending request that enters bypass at the next
-dispatch. A load that completes with ``load_ok`` clears bypass. A load request waits until no
+dispatch. A word reported while a load runs comes from the image being
+replaced and is dropped. A load that completes with ``load_ok`` clears
+bypass. A load request waits until no
 frame is in flight, and a request while a load is pending or running is
 ignored. The load start clears a pending scrubber bypass.
 
@@ -217,8 +221,7 @@ Checkers
 ``lntl_seq_chk`` and ``lntl_post_chk`` are bound into the two units. They
 check that every command is held until it is accepted or the abort withdraws
 it, that a frame is dispatched only with a free slot and none in flight, that
-every frame has exactly one KV begin and one commit or skip (none after an
-abort before the begin), that no commit follows an abort, that the commit
+every frame has exactly one KV begin and one commit or skip, that no commit follows an abort, that the commit
 and the handoff share a cycle, that at most two slots are in use, and that
 masks leave in the order of their reservations with TLAST on the fourth
 beat.
