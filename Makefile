@@ -11,6 +11,7 @@ PYTEST := python3 -m pytest -q -p no:cacheprovider
 UNIT_BENCHES := mac smax kvpage
 TOP_MODULES := test_top test_top_accuracy test_top_errors test_top_regs test_top_review test_top_review_deadline
 TOP_BENCH := lntl_attn
+SIM_TOP_BENCH := lntl_attn_tb  # clock generated in the simulator, about twice as fast as from Python
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
 
@@ -55,7 +56,7 @@ $(addprefix test-unit-,$(UNIT_BENCHES)): test-unit-%:
 test-top: $(addprefix test-top-,$(TOP_MODULES))
 
 $(addprefix test-top-,$(TOP_MODULES)): test-top-%:
-	$(SIM_COCOTB) $(BUILD)/top-$* $(TOP_BENCH) $* $(ROOT)/dv/top dv/top/top.f
+	$(SIM_COCOTB) $(BUILD)/top-$* $(SIM_TOP_BENCH) $* $(ROOT)/dv/top dv/top/top.f
 
 # COVERAGE
 # Every bench runs even after a failure, so the report shows what was reached; the target then fails.
