@@ -51,10 +51,10 @@ UNIT_TESTS = {
     "lntl_kv": "test-unit-kvpage",
     "lntl_csr": "test-top-test_top_regs",
     "lntl_ingress": "test-top-test_top_regs",
-    "lntl_wmem": "test-top-test_top_errors",
-    "lntl_fifo": "test-top-test_top_errors",
-    "lntl_crc32": "test-top-test_top_errors",
-    "lntl_secded": "test-top-test_top_errors",
+    "lntl_wmem": "test-top-test_top_errors:weight_stream_errors|weight_scrub_errors|load_failures",
+    "lntl_fifo": "test-top-test_top_errors:weight_stream_errors|weight_scrub_errors|load_failures",
+    "lntl_crc32": "test-top-test_top_errors:load_failures",
+    "lntl_secded": "test-top-test_top_errors:kv_closed_pages|weight_stream_errors",
 }
 
 
@@ -63,7 +63,7 @@ def unit_test(path):
     for prefix, target in UNIT_TESTS.items():
         if name.startswith(prefix):
             return target
-    return "test-top-test_top"
+    return "test-top-test_top:smoke|silent_and_short"
 
 
 def mutate(text):

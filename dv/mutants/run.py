@@ -2,11 +2,13 @@
 
 A mutant is killed when its test reports a failure (a cycle watchdog counts). A
 copy that does not build, or a run that ends by wall-clock time-out, is no kill.
-Usage: run.py [--units PREFIX,...] [--ids N,...]
+The test column is a make target, optionally followed by a colon and a cocotb
+test filter. Usage: run.py [--units PREFIX,...] [--ids N,...] [--jobs N]
 """
 
 import argparse
 import csv
+import os
 import shutil
 import subprocess
 import sys
@@ -101,9 +103,13 @@ def run_one(row):
     if not apply(target, row):
         result = "line gone"
     else:
+        make_target, _, test_filter = row["test"].partition(":")
+        env = dict(os.environ)
+        if test_filter:
+            env["COCOTB_TEST_FILTER"] = test_filter
         try:
-            subprocess.run(["make", "-C", str(target), row["test"], f"BUILD={target}/build"],
-                           capture_output=True, text=True, timeout=TIME_LIMIT)
+            subprocess.run(["make", "-C", str(target), make_target, f"BUILD={target}/build"],
+                           capture_output=True, text=True, timeout=TIME_LIMIT, env=env)
             result = outcome(target / "build")
         except subprocess.TimeoutExpired:
             result = "timeout"
