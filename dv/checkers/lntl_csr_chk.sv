@@ -52,13 +52,28 @@ module lntl_csr_chk
     past_valid_q <= rst_ni;
   end
 
+  // The state before the first reset is random, so checks start there. The flag alone is
+  // given a start value, because it must not come up set.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checks_on;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checks_on = rst_ni && reset_seen_q;
+
   // RESET
   a_no_ready_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !pready)
   else $error("PREADY high in reset");
 
   a_known_outputs :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!checks_on) !$isunknown(
       {pready, pslverr, irq_o, load_req, flush_req, log_grant}
   ))
   else $error("unknown control output");
@@ -66,11 +81,11 @@ module lntl_csr_chk
   // APB
   // The first three properties check the requester in the testbench.
   a_apb_access_follows_setup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) psel && !penable |=> psel && penable)
+  assert property (@(posedge clk_i) disable iff (!checks_on) psel && !penable |=> psel && penable)
   else $error("APB setup phase not followed by an access phase");
 
   a_apb_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) psel && !(penable && pready) |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!checks_on) psel && !(penable && pready) |=> $stable(
       paddr
   ) && $stable(
       pwrite
@@ -82,15 +97,15 @@ module lntl_csr_chk
   else $error("APB request changed during a transfer");
 
   a_apb_ends :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) psel && penable && pready |=> !penable)
+  assert property (@(posedge clk_i) disable iff (!checks_on) psel && penable && pready |=> !penable)
   else $error("APB access phase continued after PREADY");
 
   a_slverr_in_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr |-> psel && penable && pready)
+  assert property (@(posedge clk_i) disable iff (!checks_on) pslverr |-> psel && penable && pready)
   else $error("PSLVERR outside an access phase");
 
   a_read_data_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       psel && penable && !pwrite |-> !$isunknown(
       prdata
   ))
@@ -98,16 +113,16 @@ module lntl_csr_chk
 
   // INTERRUPT
   a_irq_level :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == |(irq_status & irq_enable))
+  assert property (@(posedge clk_i) disable iff (!checks_on) irq_o == |(irq_status & irq_enable))
   else $error("irq_o differs from status and enable");
 
   // CONTROL PULSES
   a_load_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load_req |=> !load_req)
+  assert property (@(posedge clk_i) disable iff (!checks_on) load_req |=> !load_req)
   else $error("load request longer than one cycle");
 
   a_flush_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_req |=> !flush_req)
+  assert property (@(posedge clk_i) disable iff (!checks_on) flush_req |=> !flush_req)
   else $error("flush request longer than one cycle");
 
   // COUNTERS
@@ -127,34 +142,34 @@ module lntl_csr_chk
     end
 
     a_saturate :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) value == '1 && !cleared |=> value == '1)
+    assert property (@(posedge clk_i) disable iff (!checks_on) value == '1 && !cleared |=> value == '1)
     else $error("counter %0d left saturation", k);
 
     a_no_wrap :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!checks_on)
         past_valid_q && !cleared_q |-> value >= value_q)
     else $error("counter %0d decreased without a write", k);
   end
 
   a_lost_saturate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lost == '1 && !lost_write |=> lost == '1)
+  assert property (@(posedge clk_i) disable iff (!checks_on) lost == '1 && !lost_write |=> lost == '1)
   else $error("lost-record counter left saturation");
 
   a_lost_no_wrap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !lost_write |=> lost >= $past(lost))
+  assert property (@(posedge clk_i) disable iff (!checks_on) !lost_write |=> lost >= $past(lost))
   else $error("lost-record counter decreased without a write");
 
   // LOG
   a_grant_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(log_grant))
+  assert property (@(posedge clk_i) disable iff (!checks_on) $onehot0(log_grant))
   else $error("several log grants in one cycle");
 
   a_grant_requested :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (log_grant & ~log_req) == '0)
+  assert property (@(posedge clk_i) disable iff (!checks_on) (log_grant & ~log_req) == '0)
   else $error("log grant without a request");
 
   a_grant_some :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) log_req != '0 |-> log_grant != '0)
+  assert property (@(posedge clk_i) disable iff (!checks_on) log_req != '0 |-> log_grant != '0)
   else $error("log request left without a grant");
 
   for (genvar u = 0; u < Units; u++) begin : g_unit
@@ -169,37 +184,39 @@ module lntl_csr_chk
     end
 
     a_unit_holds :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!checks_on)
         past_valid_q && waiting_q |-> log_req[u] && record == record_q)
     else $error("unit %0d dropped or changed a waiting record", u);
   end
 
   a_log_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) log_count <= 5'(LogDepth))
+  assert property (@(posedge clk_i) disable iff (!checks_on) log_count <= 5'(LogDepth))
   else $error("log count above its depth");
 
   a_log_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       log_count == 5'(LogDepth) && !pop |-> !push)
   else $error("push into a full log");
 
   a_log_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> log_count != '0)
+  assert property (@(posedge clk_i) disable iff (!checks_on) pop |-> log_count != '0)
   else $error("pop from an empty log");
 
   a_log_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> log_count == $past(count_next))
+  assert property (@(posedge clk_i) disable iff (!checks_on) 1'b1 |=> log_count == $past(
+      count_next
+  ))
   else $error("log count does not follow pushes and pops");
 
   // COVER
   c_log_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) log_count == 5'(LogDepth));
+  cover property (@(posedge clk_i) disable iff (!checks_on) log_count == 5'(LogDepth));
   c_push_pop :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) push && pop);
+  cover property (@(posedge clk_i) disable iff (!checks_on) push && pop);
   c_many_units :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) $countones(log_req) > 1);
+  cover property (@(posedge clk_i) disable iff (!checks_on) $countones(log_req) > 1);
   c_slverr :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) pslverr);
+  cover property (@(posedge clk_i) disable iff (!checks_on) pslverr);
 
 endmodule
 

@@ -35,6 +35,21 @@ module lntl_ingress_chk
   localparam logic [Events-1:0] IngressKinds = Events'(
       (1 << EvSeqGap) | (1 << EvSeqFlush) | (1 << EvSeqBack) | (1 << EvFrameBad));
 
+  // The state before the first reset is random, so checks start there. The flag alone is
+  // given a start value, because it must not come up set.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checks_on;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checks_on = rst_ni && reset_seen_q;
+
   // RESET
   a_no_ready_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !s_axis_tready)
@@ -45,7 +60,7 @@ module lntl_ingress_chk
   else $error("frame valid right after reset");
 
   a_known_outputs :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!checks_on) !$isunknown(
       {s_axis_tready, frame_valid, log_valid, log_drop, inc}
   ))
   else $error("unknown control output");
@@ -53,7 +68,7 @@ module lntl_ingress_chk
   // FEATURE STREAM
   // The first property checks the stream source in the testbench.
   a_axis_source_holds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       s_axis_tvalid && !s_axis_tready |=>
       s_axis_tvalid && $stable(
       s_axis_tdata
@@ -65,12 +80,12 @@ module lntl_ingress_chk
   else $error("stream source changed a beat before TREADY");
 
   a_no_ready_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) &full |-> !s_axis_tready)
+  assert property (@(posedge clk_i) disable iff (!checks_on) &full |-> !s_axis_tready)
   else $error("TREADY high with both frame buffers full");
 
   // FRAME HAND-OVER
   a_frame_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       frame_valid && !frame_ready |=>
       frame_valid && $stable(
       frame_desc
@@ -80,36 +95,38 @@ module lntl_ingress_chk
   else $error("frame descriptor or features changed while valid");
 
   a_frame_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_valid |-> !$isunknown(frame_desc))
+  assert property (@(posedge clk_i) disable iff (!checks_on) frame_valid |-> !$isunknown(
+      frame_desc
+  ))
   else $error("unknown frame descriptor");
 
   a_write_free_buffer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start || close |-> !full[wr_ptr])
+  assert property (@(posedge clk_i) disable iff (!checks_on) start || close |-> !full[wr_ptr])
   else $error("frame written into a full buffer");
 
   // EVENTS
   a_own_kinds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (inc & ~IngressKinds) == '0)
+  assert property (@(posedge clk_i) disable iff (!checks_on) (inc & ~IngressKinds) == '0)
   else $error("ingress pulsed another unit's event");
 
   a_log_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       log_valid && !log_ready |=> log_valid && $stable(
       log_rec
   ))
   else $error("log record changed while waiting");
 
   a_log_kind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) log_valid |-> IngressKinds[log_rec.kind])
+  assert property (@(posedge clk_i) disable iff (!checks_on) log_valid |-> IngressKinds[log_rec.kind])
   else $error("ingress logged another unit's event");
 
   // COVER
   c_both_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) &full && s_axis_tvalid);
+  cover property (@(posedge clk_i) disable iff (!checks_on) &full && s_axis_tvalid);
   c_frame_bad :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) inc[EvFrameBad]);
+  cover property (@(posedge clk_i) disable iff (!checks_on) inc[EvFrameBad]);
   c_log_wait :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) log_valid && !log_ready);
+  cover property (@(posedge clk_i) disable iff (!checks_on) log_valid && !log_ready);
 
 endmodule
 

@@ -83,6 +83,21 @@ module lntl_kvpage_chk
   assign begin_accept = accept && cmd_op == KvBegin;
   assign end_accept = accept && (cmd_op == KvCommit || cmd_op == KvSkip);
 
+  // The state before the first reset is random, so checks start there. The flag alone is
+  // given a start value, because it must not come up set.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checks_on;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checks_on = rst_ni && reset_seen_q;
+
   // RESET AND HANDSHAKES
   a_no_transfer_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !cmd_ready && !kvwr_ready && !key_valid &&
@@ -90,54 +105,54 @@ module lntl_kvpage_chk
   else $error("KV cache offers or takes a transfer in reset");
 
   a_known_outputs :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!checks_on) !$isunknown(
       {cmd_ready, cmd_busy, kvwr_ready, key_valid, value_valid, idle, log_valid}
   ))
   else $error("unknown KV cache control output");
 
   a_ready_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_ready |-> !cmd_busy && idle)
+  assert property (@(posedge clk_i) disable iff (!checks_on) cmd_ready |-> !cmd_busy && idle)
   else $error("KV cache ready while busy");
 
   a_key_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       key_valid && !key_ready |=> abort || key_valid && $stable(
       {key_data, key_meta}
   ))
   else $error("K half-line changed before it was taken");
 
   a_value_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       value_valid && !value_ready |=> abort || value_valid && $stable(
       {value_data, value_meta}
   ))
   else $error("V half-line changed before it was taken");
 
   a_log_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       log_valid && !log_ready |=> log_valid && $stable(
       log_rec
   ))
   else $error("KV event record changed before it was taken");
 
   a_own_tags :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       key_valid && key_meta.own |-> key_meta.ok && key_meta.block_last && key_meta.pass_last)
   else $error("own K slot without its tags");
 
   a_abort_drops :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       abort |=> !key_valid && !value_valid && player_busy == '0)
   else $error("stream data survived an abort");
 
   a_own_layer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       pass_active && own_valid |-> own_layer == pass_layer)
   else $error("own key and value of another layer than the pass");
 
   // FIFOS
   a_fifo_bounds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       key_fifo_count <= 5'd8 && value_fifo_count <= 5'd8 && event_count <= 5'd16 &&
       writeback_count <= 4'd8)
   else $error("KV cache queue over its depth");
@@ -170,7 +185,7 @@ module lntl_kvpage_chk
   end
 
   a_pool :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pool_ok)
+  assert property (@(posedge clk_i) disable iff (!checks_on) pool_ok)
   else $error("a page is lost from the pool or held twice");
 
   // NO PAGE WRITTEN AND READ IN ONE FRAME
@@ -213,7 +228,7 @@ module lntl_kvpage_chk
   end
 
   a_written_or_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (read_now & written_now) == '0)
+  assert property (@(posedge clk_i) disable iff (!checks_on) (read_now & written_now) == '0)
   else $error("a page is written and read in one frame");
 
   // READS ONLY VALID SLOTS OF THE WINDOW, WRITES ONLY THE PONG
@@ -243,29 +258,29 @@ module lntl_kvpage_chk
 
   for (genvar s = 0; s < 2; s++) begin : g_store
     a_read_window :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!checks_on)
         player_read[s] |-> pass_active && read_ok[s])
     else $error("a pass reads a line outside the valid slots of its window");
 
     a_write_pong :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!checks_on)
         fill_write[s] |-> in_frame_q && pong_valid[pass_layer] &&
         fill_page[s] == pong_page[pass_layer])
     else $error("a pass writes a page other than its pong");
 
     a_one_access :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+    assert property (@(posedge clk_i) disable iff (!checks_on) $onehot0(
         {player_read[s], repair_read[s], fill_write[s], repair_write[s]}
     ))
     else $error("two accesses to one store in a cycle");
 
     a_read_phase :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!checks_on)
         (player_read[s] || repair_read[s]) |-> read_phase[s])
     else $error("store read outside its read phase");
 
     a_write_phase :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!checks_on)
         (fill_write[s] || repair_write[s]) |-> !read_phase[s])
     else $error("store write outside its write phase");
   end
@@ -292,13 +307,13 @@ module lntl_kvpage_chk
   end
 
   a_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       in_frame_q && table_idle && !begin_accept |-> window_ok)
   else $error("a table holds a slot outside the causal window");
 
   // BEGIN BOUND
   a_begin_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       begin_accept |-> ##[1:BeginBound] table_idle)
   else $error("begin took more than %0d cycles", BeginBound);
 

@@ -92,56 +92,71 @@ module lntl_post_chk
     end
   end
 
+  // The state before the first reset is random, so checks start there. The flag alone is
+  // given a start value, because it must not come up set.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checks_on;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checks_on = rst_ni && reset_seen_q;
+
   // RESET
   a_no_valid_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !m_axis_tvalid)
   else $error("mask TVALID high in reset");
 
   a_known_controls :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!checks_on) !$isunknown(
       {m_axis_tvalid, slot_free, cmd_ready, done, act_valid, kvwr_valid, gain_ready}
   ))
   else $error("unknown control output");
 
   // SLOTS
   a_slots_within_two :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) used_q <= 2'd2)
+  assert property (@(posedge clk_i) disable iff (!checks_on) used_q <= 2'd2)
   else $error("more than two mask slots in use");
 
   a_reserve_free_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reserve |-> slot_free && used_q < 2'd2)
+  assert property (@(posedge clk_i) disable iff (!checks_on) reserve |-> slot_free && used_q < 2'd2)
   else $error("slot reserved with none free");
 
   a_free_matches :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_free == (used_q < 2'd2))
+  assert property (@(posedge clk_i) disable iff (!checks_on) slot_free == (used_q < 2'd2))
   else $error("slot_free disagrees with the slots in use");
 
   a_one_open_frame :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reserve |-> !open_q)
+  assert property (@(posedge clk_i) disable iff (!checks_on) reserve |-> !open_q)
   else $error("second slot reserved before the first was handed over");
 
   a_mask_code_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       cmd_valid && cmd.op == PostMask |-> cmd.fallback || (cmd.fade >= 4'd1 && cmd.fade <= FadeFull))
   else $error("network mask with a fade index outside 1 to 8");
 
   a_act_rows :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       cmd_valid && cmd.op == PostAct |-> cmd.last_row == 7'd63 ||
       (cmd.last_row == 7'd127 && cmd.vec == VecH))
   else $error("operand command with a row count other than 64, or 128 of h");
 
   a_known_command :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_valid |-> !$isunknown(cmd))
+  assert property (@(posedge clk_i) disable iff (!checks_on) cmd_valid |-> !$isunknown(cmd))
   else $error("post command with unknown fields");
 
   a_handoff_staged :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) handoff |-> open_q && staged_q)
+  assert property (@(posedge clk_i) disable iff (!checks_on) handoff |-> open_q && staged_q)
   else $error("handoff without a mask written into the reserved slot");
 
   // MASK STREAM
   a_mask_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       m_axis_tdata
   ) && $stable(
@@ -152,23 +167,23 @@ module lntl_post_chk
   else $error("mask beat changed before TREADY");
 
   a_mask_tlast :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       m_axis_tvalid |-> m_axis_tlast == (beat_q == 2'd3))
   else $error("TLAST not on the fourth beat");
 
   a_mask_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       m_axis_tvalid |-> used_q != '0 && m_axis_tuser[SeqW-1:0] == order_q[read_q])
   else $error("mask out of order or for no reserved frame");
 
   a_mask_handed_over :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       open_q && used_q == 2'd1 |-> !m_axis_tvalid)
   else $error("mask sent before its handoff");
 
   // OPERAND STREAM AND OWN KEY
   a_act_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       act_valid && !act_ready && !abort |=> (act_valid && $stable(
       act_data
   ) && $stable(
@@ -179,11 +194,11 @@ module lntl_post_chk
   else $error("operand slice changed before it was accepted");
 
   a_fin_is_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) act_valid && act_fin |-> act_last)
+  assert property (@(posedge clk_i) disable iff (!checks_on) act_valid && act_fin |-> act_last)
   else $error("command end in the middle of a row");
 
   a_kvwr_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       kvwr_valid && !kvwr_ready && !abort |=> (kvwr_valid && $stable(
       kvwr_layer
   ) && $stable(
@@ -194,7 +209,7 @@ module lntl_post_chk
   else $error("own key and value changed before they were accepted");
 
   a_results_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) proj_valid |-> proj_ready)
+  assert property (@(posedge clk_i) disable iff (!checks_on) proj_valid |-> proj_ready)
   else $error("projection result stalled");
 
   // COMMAND QUEUES
@@ -209,35 +224,35 @@ module lntl_post_chk
   end
 
   a_act_queue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) act_count <= 2'd2)
+  assert property (@(posedge clk_i) disable iff (!checks_on) act_count <= 2'd2)
   else $error("operand command queue over its depth");
 
   a_dest_queue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dest_count <= 3'd4)
+  assert property (@(posedge clk_i) disable iff (!checks_on) dest_count <= 3'd4)
   else $error("destination queue over its depth");
 
   a_result_has_dest :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       proj_valid |-> dest_count != '0 || aborted_q || abort)
   else $error("projection result with no destination queued");
 
   a_act_queued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) act_valid |-> act_count != '0)
+  assert property (@(posedge clk_i) disable iff (!checks_on) act_valid |-> act_count != '0)
   else $error("operand slice with no command queued");
 
   // COVER
   c_dest_queue_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) dest_count == 3'd4);
+  cover property (@(posedge clk_i) disable iff (!checks_on) dest_count == 3'd4);
   c_act_queue_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) act_count == 2'd2);
+  cover property (@(posedge clk_i) disable iff (!checks_on) act_count == 2'd2);
   c_mask_stall :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) m_axis_tvalid && !m_axis_tready);
+  cover property (@(posedge clk_i) disable iff (!checks_on) m_axis_tvalid && !m_axis_tready);
   c_both_slots :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) used_q == 2'd2);
+  cover property (@(posedge clk_i) disable iff (!checks_on) used_q == 2'd2);
   c_reserve_while_sending :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) reserve && m_axis_tvalid);
+  cover property (@(posedge clk_i) disable iff (!checks_on) reserve && m_axis_tvalid);
   c_gain_stall :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) gain_valid && !gain_ready);
+  cover property (@(posedge clk_i) disable iff (!checks_on) gain_valid && !gain_ready);
 
 endmodule
 

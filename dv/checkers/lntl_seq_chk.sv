@@ -91,6 +91,21 @@ module lntl_seq_chk
     end
   end
 
+  // The state before the first reset is random, so checks start there. The flag alone is
+  // given a start value, because it must not come up set.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checks_on;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checks_on = rst_ni && reset_seen_q;
+
   // RESET
   a_quiet_after_reset :
   assert property (@(posedge clk_i) !rst_ni |=> !wgt_valid && !mac_valid && !kv_valid &&
@@ -98,7 +113,7 @@ module lntl_seq_chk
   else $error("command or frame end right after reset");
 
   a_known_controls :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!checks_on) !$isunknown(
       {frame_ready, wgt_valid, mac_valid, kv_valid, post_valid, handoff, abort, log_valid}
   ))
   else $error("unknown control output");
@@ -107,135 +122,135 @@ module lntl_seq_chk
   // Commands are withdrawn in the cycle after the abort pulse. The KV command is
   // withdrawn in the abort cycle itself.
   a_wgt_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       wgt_valid && !wgt_ready && !abort |=> wgt_valid && $stable(
       wgt_cmd
   ))
   else $error("weight command changed before it was accepted");
 
   a_mac_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       mac_valid && !mac_ready && !abort |=> mac_valid && $stable(
       mac_cmd
   ))
   else $error("MAC command changed before it was accepted");
 
   a_kv_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       kv_valid && !kv_ready |=> (kv_valid && $stable(
       kv_cmd
   )) || abort)
   else $error("KV command changed before it was accepted");
 
   a_no_kv_in_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) abort |-> !kv_valid)
+  assert property (@(posedge clk_i) disable iff (!checks_on) abort |-> !kv_valid)
   else $error("KV command offered in the abort cycle");
 
   a_post_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       post_valid && !post_ready && !abort |=> post_valid && $stable(
       post_cmd
   ))
   else $error("post command changed before it was accepted");
 
   a_log_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       log_valid && !log_ready |=> log_valid && $stable(
       log_rec
   ))
   else $error("log record changed while waiting");
 
   a_log_kind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) log_valid |-> log_rec.kind == EvDeadline)
+  assert property (@(posedge clk_i) disable iff (!checks_on) log_valid |-> log_rec.kind == EvDeadline)
   else $error("sequencer logged another unit's event");
 
   // ONE MASK PER FRAME
   a_dispatch_with_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dispatch |-> slot_free && !in_flight_q)
+  assert property (@(posedge clk_i) disable iff (!checks_on) dispatch |-> slot_free && !in_flight_q)
   else $error("frame dispatched without a free mask slot or with a frame in flight");
 
   a_handoff_in_frame :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) handoff |-> in_flight_q)
+  assert property (@(posedge clk_i) disable iff (!checks_on) handoff |-> in_flight_q)
   else $error("mask handed over with no frame in flight");
 
   a_commands_in_frame :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       wgt_valid || mac_valid || kv_valid || post_valid |-> in_flight_q)
   else $error("command outside a frame");
 
   // KV FRAME TRANSACTIONS
   a_begin_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       kv_fire && kv_cmd.op == KvBegin |-> begins_q == '0 && ends_q == '0)
   else $error("second begin in a frame");
 
   a_pass_after_begin :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       kv_fire && kv_cmd.op == KvPass |-> begins_q == 2'd1 && ends_q == '0 && !aborted_seen_q)
   else $error("pass outside the frame's begin and end");
 
   a_end_after_begin :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       kv_end |-> begins_q == 2'd1 && ends_q == '0)
   else $error("commit or skip without a begin, or a second one");
 
   a_no_commit_after_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       kv_valid && kv_cmd.op == KvCommit |-> !aborted_seen_q && !abort)
   else $error("commit requested after an abort in the same frame");
 
   a_commit_with_handoff :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       kv_fire && kv_cmd.op == KvCommit |-> handoff)
   else $error("commit without the mask handoff in the same cycle");
 
   a_end_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       handoff |-> begins_q == 2'd1 && (ends_q == 2'd1 || kv_end))
   else $error("frame ended without exactly one begin and one commit or skip");
 
   a_network_commits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       handoff && network && !aborted_seen_q |-> kv_fire && kv_cmd.op == KvCommit)
   else $error("network frame ended without a commit");
 
   // ABORT
   a_abort_in_network_frame :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) abort |-> in_flight_q && network)
+  assert property (@(posedge clk_i) disable iff (!checks_on) abort |-> in_flight_q && network)
   else $error("abort outside a network frame");
 
   a_single_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) abort |-> !aborted_seen_q)
+  assert property (@(posedge clk_i) disable iff (!checks_on) abort |-> !aborted_seen_q)
   else $error("second abort in a frame");
 
   a_abort_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(drain_cycles_q) < AbortBound)
+  assert property (@(posedge clk_i) disable iff (!checks_on) 32'(drain_cycles_q) < AbortBound)
   else $error("units not idle within the abort bound");
 
   a_fallback_after_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       post_valid && post_cmd.op == PostMask && aborted_seen_q |-> post_cmd.fallback)
   else $error("network mask requested after an abort");
 
   a_skip_after_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       kv_valid && aborted |-> kv_cmd.op == KvSkip || (kv_cmd.op == KvBegin && begins_q == '0))
   else $error("KV command other than a skip or a first begin in the tail of an aborted frame");
 
   // COVER
   c_abort :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) abort);
+  cover property (@(posedge clk_i) disable iff (!checks_on) abort);
   c_abort_before_begin :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) abort && begins_q == '0);
+  cover property (@(posedge clk_i) disable iff (!checks_on) abort && begins_q == '0);
   c_late_begin :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
+  cover property (@(posedge clk_i) disable iff (!checks_on)
       kv_fire && kv_cmd.op == KvBegin && aborted_seen_q);
   c_commit_wins :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) running && expired && end_fire && network);
+  cover property (@(posedge clk_i) disable iff (!checks_on) running && expired && end_fire && network);
   c_drain_wait :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) draining && !all_idle);
+  cover property (@(posedge clk_i) disable iff (!checks_on) draining && !all_idle);
   c_fallback_frame :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) handoff && !network);
+  cover property (@(posedge clk_i) disable iff (!checks_on) handoff && !network);
 
 endmodule
 

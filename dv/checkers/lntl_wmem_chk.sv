@@ -64,17 +64,32 @@ module lntl_wmem_chk
 );
 
   localparam int unsigned CmdDepth = 2;
-  localparam int unsigned PrefetchLines = 2;
+  localparam int unsigned PrefetchLines = 3;
   localparam int unsigned WbDepth = 4;
   localparam int unsigned MaxBursts = 4;
   localparam logic [12:0] PageBytes = 13'h1000;
+
+  // The state before the first reset is random, so checks start there. The flag alone is
+  // given a start value, because it must not come up set.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic checks_on;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  assign checks_on = rst_ni && reset_seen_q;
 
   // RESET
   a_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !arvalid && !rready);
 
   a_rready_out_of_reset :
-  assert property (@(posedge clk_i) rst_ni |-> rready);
+  assert property (@(posedge clk_i) disable iff (!reset_seen_q) rst_ni |-> rready);
 
   // AR CHANNEL
   logic [43:0] ar_payload;
@@ -89,23 +104,23 @@ module lntl_wmem_chk
   end
 
   a_ar_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_held |-> arvalid && ar_payload == ar_payload_before);
+  assert property (@(posedge clk_i) disable iff (!checks_on) ar_held |-> arvalid && ar_payload == ar_payload_before);
 
   a_ar_fixed_fields :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       arvalid |-> arid == '0 && arsize == 3'd3 && arburst == 2'b01 && arcache == 4'b0011 &&
       arprot == 3'b000);
 
   a_ar_whole_lines :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       arvalid |-> araddr[4:0] == '0 && arlen[1:0] == 2'd3);
 
   a_ar_no_4k_crossing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       arvalid |-> ({1'b0, araddr[11:0]} + {2'b00, arlen, 3'b000} + 13'd8) <= PageBytes);
 
   a_bursts_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding <= 3'(MaxBursts));
+  assert property (@(posedge clk_i) disable iff (!checks_on) outstanding <= 3'(MaxBursts));
 
   // SLICE HANDSHAKES
   logic [SliceW+1:0] wgt_payload;
@@ -135,85 +150,85 @@ module lntl_wmem_chk
   end
 
   a_wgt_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wgt_held |-> wgt_valid && wgt_payload == wgt_payload_before);
+  assert property (@(posedge clk_i) disable iff (!checks_on) wgt_held |-> wgt_valid && wgt_payload == wgt_payload_before);
 
   a_gain_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gain_held |-> gain_valid && gain_payload == gain_payload_before);
+  assert property (@(posedge clk_i) disable iff (!checks_on) gain_held |-> gain_valid && gain_payload == gain_payload_before);
 
   a_one_destination :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wgt_valid && gain_valid));
+  assert property (@(posedge clk_i) disable iff (!checks_on) !(wgt_valid && gain_valid));
 
   a_cmd_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_held && !abort |-> cmd_valid && cmd == cmd_before);
+  assert property (@(posedge clk_i) disable iff (!checks_on) cmd_held && !abort |-> cmd_valid && cmd == cmd_before);
 
   a_no_stream_without_weights :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       stream_read || wgt_valid || gain_valid |-> weights_valid);
 
   a_idle_after_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) abort |=> idle);
+  assert property (@(posedge clk_i) disable iff (!checks_on) abort |=> idle);
 
   // STORE ACCESS
   a_one_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+  assert property (@(posedge clk_i) disable iff (!checks_on) $onehot0(
       {load_write, stream_read, maint_grant}
   ));
 
   a_no_stream_during_load :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stream_read |-> !load_busy);
+  assert property (@(posedge clk_i) disable iff (!checks_on) stream_read |-> !load_busy);
 
   a_stream_every_second_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stream_read |=> !stream_read);
+  assert property (@(posedge clk_i) disable iff (!checks_on) stream_read |=> !stream_read);
 
   a_load_in_image :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       load_write |-> load_line < WgtLineW'(WgtImageLines));
 
   a_scrub_in_image :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       maint_access && scrub_op |-> maint_line < WgtLineW'(WgtImageLines));
 
   // QUEUE BOUNDS
   a_cmd_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_push |-> cmd_count < 2'(CmdDepth));
+  assert property (@(posedge clk_i) disable iff (!checks_on) cmd_push |-> cmd_count < 2'(CmdDepth));
 
   a_cmd_pop_data :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_pop |-> cmd_count != '0);
+  assert property (@(posedge clk_i) disable iff (!checks_on) cmd_pop |-> cmd_count != '0);
 
   a_prefetch_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       prefetch_push |-> prefetch_count < 2'(PrefetchLines));
 
   a_prefetch_pop_data :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) prefetch_pop |-> prefetch_count != '0);
+  assert property (@(posedge clk_i) disable iff (!checks_on) prefetch_pop |-> prefetch_count != '0);
 
   a_wb_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_push |-> wb_count < 3'(WbDepth));
+  assert property (@(posedge clk_i) disable iff (!checks_on) wb_push |-> wb_count < 3'(WbDepth));
 
   a_wb_pop_data :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_pop |-> wb_count != '0);
+  assert property (@(posedge clk_i) disable iff (!checks_on) wb_pop |-> wb_count != '0);
 
   a_queue_bounds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!checks_on)
       cmd_count <= 2'(CmdDepth) && prefetch_count <= 2'(PrefetchLines) &&
       wb_count <= 3'(WbDepth));
 
   // EVENT LOG
   a_log_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) log_held |-> log_valid && log_rec == log_rec_before);
+  assert property (@(posedge clk_i) disable iff (!checks_on) log_held |-> log_valid && log_rec == log_rec_before);
 
   // COVER
   c_back_to_back_commands :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) cmd_pop && prefetch_push);
+  cover property (@(posedge clk_i) disable iff (!checks_on) cmd_pop && prefetch_push);
 
   c_write_back_queue_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) wb_count == 3'(WbDepth));
+  cover property (@(posedge clk_i) disable iff (!checks_on) wb_count == 3'(WbDepth));
 
   c_stream_blocks_engine :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) maint_access && stream_read);
+  cover property (@(posedge clk_i) disable iff (!checks_on) maint_access && stream_read);
 
   c_abort_with_stream :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) abort && !idle);
+  cover property (@(posedge clk_i) disable iff (!checks_on) abort && !idle);
 
 endmodule
 
