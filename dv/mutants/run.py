@@ -20,6 +20,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
 COPY_PARTS = ["rtl", "dv", "tools", "Makefile"]
 TIME_LIMIT = 1200
+MAX_WAIVED = 2
 
 
 def copy_tree(target):
@@ -90,11 +91,34 @@ def main():
     if not rows:
         print("FAIL: no mutant selected")
         return 1
+    waived = waivers()
+    if len(waived) > MAX_WAIVED:
+        print(f"FAIL: {len(waived)} mutants waived, at most {MAX_WAIVED} allowed")
+        return 1
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(run_one, rows))
-    survivors = sum(1 for result in results if result != "killed")
+    survivors = 0
+    for row, result in zip(rows, results):
+        if result == "killed":
+            continue
+        if result == "survived" and row["id"] in waived:
+            print(f"mutant {row['id']} survives and is waived: {waived[row['id']]}")
+            continue
+        survivors += 1
     print(f"{len(rows) - survivors} passed, {survivors} failed")
     return 1 if survivors else 0
+
+
+def waivers():
+    """Survivors shown to be equivalent by reasoning, each with its reason."""
+    path = ROOT / "dv" / "mutants" / "waivers.txt"
+    waived = {}
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#"):
+            number, _, reason = line.partition(" ")
+            waived[number] = reason.strip()
+    return waived
 
 
 def run_one(row):
