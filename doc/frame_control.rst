@@ -190,7 +190,8 @@ Performance counters
    * - ``lat_last``, ``lat_worst``
      - cycles from dispatch to the handoff, every frame
    * - ``mac_busy_cycles``
-     - cycles with ``mac_active_i``
+     - cycles with ``mac_active_i``, counted one cycle late from a registered
+       copy of the busy bit
    * - ``phase_cycles``
      - cycles of a network frame from dispatch until z is complete
    * - ``frames``

@@ -354,6 +354,7 @@ module lntl_seq
   logic frame_fallback_q;
   logic [DeadlineW-1:0] lat_last_q;
   logic [DeadlineW-1:0] lat_worst_q;
+  logic mac_active_q;
   logic [31:0] mac_busy_q;
   logic [31:0] phase_cycles_q;
   logic [31:0] frames_q;
@@ -365,6 +366,7 @@ module lntl_seq
       frame_fallback_q <= 1'b0;
       lat_last_q <= '0;
       lat_worst_q <= '0;
+      mac_active_q <= 1'b0;
       mac_busy_q <= '0;
       phase_cycles_q <= '0;
       frames_q <= '0;
@@ -375,7 +377,10 @@ module lntl_seq
         phase_q <= 1'b0;
       end
       phase_cycles_q <= phase_cycles_q + 32'(phase_q);
-      mac_busy_q <= mac_busy_q + 32'(mac_active_i);
+      // The MAC busy bit is counted a cycle late to keep the reset gating of the
+      // handshake out of the add. The count over a frame is unchanged.
+      mac_active_q <= mac_active_i;
+      mac_busy_q <= mac_busy_q + 32'(mac_active_q);
 
       frame_done_q <= end_fire;
       if (end_fire) begin
