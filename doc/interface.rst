@@ -667,8 +667,10 @@ with an empty log both read as 0 and nothing is removed.
 
 A unit holds one record until the log takes it. A record that meets a full
 log is discarded, and a record that a unit cannot hold because its previous
-one still waits is lost in the unit. LOG_LOST counts both. The event counters
-count every event whether or not its record was kept.
+one still waits is lost in the unit. LOG_LOST counts both. It shows a loss one
+cycle later than an event counter shows its event, because the losses are
+registered ahead of its adder, and a write clears only what it shows. The
+event counters count every event whether or not its record was kept.
 
 Reset
 -----
@@ -720,7 +722,8 @@ Requests that meet
    * - W1C of an IRQ_STATUS bit in the cycle its source sets it
      - the bit stays set
    * - write to LOG_LOST in a cycle with a lost record
-     - LOG_LOST holds that cycle's losses after the write
+     - LOG_LOST holds that cycle's losses after the write, and also those of
+       the cycle before, which it did not show yet
    * - read of LOG_DATA1 in the cycle a record arrives
      - Both happen, and a full log takes the new record because of the pop.
    * - a record arrives after the setup phase of a LOG_DATA1 read of an

@@ -95,6 +95,21 @@ module lntl_csr
     seq_t seq;
   } log_data1_t;
 
+  // write targets decoded in the setup phase
+  typedef struct packed {
+    logic ctrl;
+    logic deadline;
+    logic load_addr;
+    logic crc_expect;
+    logic scrub_interval;
+    logic irq_status;
+    logic irq_enable;
+    logic count;
+    logic log_lost;
+    logic log_data1;
+    logic [3:0] index;
+  } decode_t;
+
   // APB
   logic capture;
   logic captured_q;
@@ -110,6 +125,8 @@ module lntl_csr
   logic error_d;
   logic error_q;
   logic log_seen_q;
+  decode_t decode_d;
+  decode_t decode_q;
 
   // WRITE STROBES
   logic ctrl_write;
@@ -243,17 +260,39 @@ module lntl_csr
 
   assign error_d = !mapped || (pwrite && !writable);
 
+  always_comb begin
+    decode_d = '0;
+    decode_d.index = paddr[5:2];
+    decode_d.count = paddr[11:6] == AddrCountBase[11:6] && pstrb != '0;
+    case ({
+      paddr[11:2], 2'b00
+    })
+      AddrCtrl: decode_d.ctrl = 1'b1;
+      AddrDeadline: decode_d.deadline = 1'b1;
+      AddrLoadAddr: decode_d.load_addr = 1'b1;
+      AddrCrcExpect: decode_d.crc_expect = 1'b1;
+      AddrScrubInterval: decode_d.scrub_interval = 1'b1;
+      AddrIrqStatus: decode_d.irq_status = 1'b1;
+      AddrIrqEnable: decode_d.irq_enable = 1'b1;
+      AddrLogData1: decode_d.log_data1 = 1'b1;
+      AddrLogLost: decode_d.log_lost = pstrb != '0;
+      default: ;
+    endcase
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       captured_q <= 1'b0;
       rdata_q <= '0;
       error_q <= 1'b0;
       log_seen_q <= 1'b0;
+      decode_q <= '0;
     end else if (capture) begin
       captured_q <= 1'b1;
       rdata_q <= pwrite ? '0 : rdata_d;
       error_q <= error_d;
       log_seen_q <= log_valid;
+      decode_q <= decode_d;
     end else if (done) begin
       captured_q <= 1'b0;
     end
@@ -264,6 +303,8 @@ module lntl_csr
   assign pslverr = done && error_q;
 
   // WRITE STROBES
+  // The access phase uses the decode registered in the setup phase, so the
+  // late APB address never reaches the counters.
   always_comb begin
     ctrl_write = 1'b0;
     deadline_write = 1'b0;
@@ -275,26 +316,21 @@ module lntl_csr
     count_write = 1'b0;
     lost_write = 1'b0;
     if (write && !error_q) begin
-      count_write = paddr[11:6] == AddrCountBase[11:6] && pstrb != '0;
-      case ({
-        paddr[11:2], 2'b00
-      })
-        AddrCtrl: ctrl_write = 1'b1;
-        AddrDeadline: deadline_write = 1'b1;
-        AddrLoadAddr: load_addr_write = 1'b1;
-        AddrCrcExpect: crc_expect_write = 1'b1;
-        AddrScrubInterval: scrub_interval_write = 1'b1;
-        AddrIrqStatus: irq_status_write = 1'b1;
-        AddrIrqEnable: irq_enable_write = 1'b1;
-        AddrLogLost: lost_write = pstrb != '0;
-        default: ;
-      endcase
+      ctrl_write = decode_q.ctrl;
+      deadline_write = decode_q.deadline;
+      load_addr_write = decode_q.load_addr;
+      crc_expect_write = decode_q.crc_expect;
+      scrub_interval_write = decode_q.scrub_interval;
+      irq_status_write = decode_q.irq_status;
+      irq_enable_write = decode_q.irq_enable;
+      count_write = decode_q.count;
+      lost_write = decode_q.log_lost;
     end
   end
 
   // A read of LOG_DATA1 pops only the record that its setup phase saw, so a
   // record arriving in the access cycle is never popped unread.
-  assign log_pop = done && !pwrite && log_seen_q && {paddr[11:2], 2'b00} == AddrLogData1;
+  assign log_pop = done && !pwrite && log_seen_q && decode_q.log_data1;
 
   // CONTROL
   always_ff @(posedge clk_i) begin
@@ -422,7 +458,7 @@ module lntl_csr
       end
     end else begin
       for (int k = 0; k < Events; k++) begin
-        if (count_write && paddr[5:2] == 4'(k)) begin
+        if (count_write && decode_q.index == 4'(k)) begin
           count_q[k] <= 32'(count_inc[k]);
         end else if (count_sum[k][32]) begin
           count_q[k] <= '1;

@@ -26,6 +26,7 @@ module lntl_csr_log
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned SourceW = $clog2(Sources);
   localparam int unsigned LostIncW = $clog2(Sources + 2);
+  localparam int unsigned LostHighW = 32 - LostIncW;
 
   // ARBITER
   logic [SourceW-1:0] next_q;
@@ -46,7 +47,10 @@ module lntl_csr_log
   // LOST COUNT
   logic [31:0] lost_q;
   logic [LostIncW-1:0] lost_inc;
-  logic [32:0] lost_sum;
+  logic [LostIncW-1:0] lost_inc_q;
+  logic [31:0] lost_sum;
+  logic [LostIncW:0] lost_low;
+  logic lost_high_q;  // bits 31:LostIncW all ones
 
   // ARBITER
   // Search starts at the source after the last one granted.
@@ -117,18 +121,35 @@ module lntl_csr_log
     end
   end
 
-  assign lost_sum = {1'b0, lost_q} + 33'(lost_inc);
+  // Losses are registered before the add because the discard depends on the
+  // pop of the APB access. The count shows them one cycle later.
+  assign lost_sum = lost_q + 32'(lost_inc_q);
+  assign lost_low = {1'b0, lost_q[LostIncW-1:0]} + (LostIncW + 1)'(lost_inc_q);
 
-  // a clear in the cycle of a loss keeps that cycle's losses
+  // A clear keeps the registered losses, which the count does not show yet,
+  // and those of the write cycle. Near the top the count adds in its low bits
+  // only, as the event counters do.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      lost_inc_q <= '0;
       lost_q <= '0;
-    end else if (lost_clear_i) begin
-      lost_q <= 32'(lost_inc);
-    end else if (lost_sum[32]) begin
-      lost_q <= '1;
+      lost_high_q <= 1'b0;
     end else begin
-      lost_q <= lost_sum[31:0];
+      lost_inc_q <= lost_inc;
+      if (lost_clear_i) begin
+        lost_q <= 32'(lost_inc_q);
+        lost_high_q <= 1'b0;
+      end else if (lost_high_q) begin
+        if (lost_low[LostIncW]) begin
+          lost_q <= '1;
+        end else begin
+          lost_q[LostIncW-1:0] <= lost_low[LostIncW-1:0];
+        end
+      end else begin
+        lost_q <= lost_sum;
+        lost_high_q <= lost_q[31:LostIncW] == {{(LostHighW - 1) {1'b1}}, 1'b0} &&
+            lost_low[LostIncW];
+      end
     end
   end
 
