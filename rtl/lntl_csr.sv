@@ -64,6 +64,7 @@ module lntl_csr
   localparam int unsigned IrqW = 5;
   localparam int unsigned Units = 4;
   localparam int unsigned IncW = $clog2(Units + 1);
+  localparam int unsigned HighW = 32 - IncW;
   localparam int unsigned LogDepth = 16;
   localparam int unsigned LogCountW = $clog2(LogDepth) + 1;
 
@@ -164,7 +165,9 @@ module lntl_csr
   logic [Events-1:0] inc[Units];
   logic [IncW-1:0] count_inc[Events];
   logic [31:0] count_q[Events];
-  logic [32:0] count_sum[Events];
+  logic [31:0] count_sum[Events];
+  logic count_high_q[Events];  // bits 31:IncW all ones
+  logic [IncW:0] count_low[Events];
   logic any_event;
 
   // pprot and the byte address bits are ignored, frame_fallback has no register
@@ -445,25 +448,38 @@ module lntl_csr
       for (int u = 0; u < Units; u++) begin
         count_inc[k] += IncW'(inc[u][k]);
       end
-      count_sum[k] = {1'b0, count_q[k]} + 33'(count_inc[k]);
+      count_sum[k] = count_q[k] + 32'(count_inc[k]);
+      count_low[k] = {1'b0, count_q[k][IncW-1:0]} + (IncW + 1)'(count_inc[k]);
       any_event |= count_inc[k] != '0;
     end
   end
 
-  // a clear in the cycle of an event keeps that cycle's events
+  // A counter whose upper bits are all ones adds in its low bits only and
+  // saturates on their carry. Below that the full add cannot overflow, because
+  // one cycle adds at most Units. The flag is set from the carry of the low
+  // bits, beside the add rather than after it. A clear in the cycle of an
+  // event keeps that cycle's events.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int k = 0; k < Events; k++) begin
         count_q[k] <= '0;
+        count_high_q[k] <= 1'b0;
       end
     end else begin
       for (int k = 0; k < Events; k++) begin
         if (count_write && decode_q.index == 4'(k)) begin
           count_q[k] <= 32'(count_inc[k]);
-        end else if (count_sum[k][32]) begin
-          count_q[k] <= '1;
+          count_high_q[k] <= 1'b0;
+        end else if (count_high_q[k]) begin
+          if (count_low[k][IncW]) begin
+            count_q[k] <= '1;
+          end else begin
+            count_q[k][IncW-1:0] <= count_low[k][IncW-1:0];
+          end
         end else begin
-          count_q[k] <= count_sum[k][31:0];
+          count_q[k] <= count_sum[k];
+          count_high_q[k] <= count_q[k][31:IncW] == {{(HighW - 1) {1'b1}}, 1'b0} &&
+              count_low[k][IncW];
         end
       end
     end

@@ -30,8 +30,10 @@ module lntl_csr_chk
 
     // COUNTERS
     input logic [31:0] count      [Events],
+    input logic        count_high [Events],
     input logic        count_write,
     input logic [31:0] lost,
+    input logic        lost_high,
     input logic        lost_write,
 
     // LOG
@@ -149,7 +151,15 @@ module lntl_csr_chk
     assert property (@(posedge clk_i) disable iff (!checks_on)
         past_valid_q && !cleared_q |-> value >= value_q)
     else $error("counter %0d decreased without a write", k);
+
+    a_high_flag :
+    assert property (@(posedge clk_i) disable iff (!checks_on) count_high[k] == &value[31:3])
+    else $error("counter %0d saturation flag differs from its upper bits", k);
   end
+
+  a_lost_high_flag :
+  assert property (@(posedge clk_i) disable iff (!checks_on) lost_high == &lost[31:3])
+  else $error("lost-record saturation flag differs from its upper bits");
 
   a_lost_saturate :
   assert property (@(posedge clk_i) disable iff (!checks_on) lost == '1 && !lost_write |=> lost == '1)
@@ -238,8 +248,10 @@ bind lntl_csr lntl_csr_chk u_csr_chk (
     .load_req   (regs.load_req),
     .flush_req  (regs.flush_req),
     .count      (count_q),
+    .count_high (count_high_q),
     .count_write(count_write),
     .lost       (log_lost),
+    .lost_high  (u_log.lost_high_q),
     .lost_write (lost_write),
     .log_req    (log_req),
     .log_grant  (log_grant),
