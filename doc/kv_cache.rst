@@ -49,9 +49,13 @@ released instead of appended.
 
 The pool is two 40-bit registers, ``free_q`` and ``retired_q``. A page is in
 use when a table entry (closed, ping or pong) holds it. The picker is a
-priority encoder on ``free_q & ~retired_q``. Every sequencer step does at
-most one release, one allocation and one retirement, on different pages, so the
-bitmaps are updated with one-hot masks and no search.
+priority encoder on ``free_q & ~retired_q`` whose result is registered, so an
+allocation uses the search of the previous cycle. A page released in that
+cycle is merged in by comparing two page numbers. No allocation directly
+follows another allocation or a retirement, so the merged result is the lowest
+free page of the current pool and a begin takes no extra cycle. Every
+sequencer step does at most one release, one allocation and one retirement, on
+different pages, so the bitmaps are updated with one-hot masks and no search.
 
 Frame transactions
 ------------------
@@ -184,6 +188,9 @@ then the retirements, and only then takes the next command.
    back. Otherwise the line stays unwritten, the page is marked bad and each
    failed word gives ``EvKvUe``.
 #. Retirement, lowest bad page first: the page is retired (``EvKvRetire``).
+   The lowest bad page and its table entry are looked up one cycle ahead in
+   registers. A cycle that changes a table or the bad bitmap makes the lookup
+   stale, so the sequencer waits one cycle after each retirement.
    If a table still holds it, the lowest free page is taken as the copy, the
    table entry points at the copy at once, and the 32 K and 32 V lines are
    copied with every line re-decoded. The copy counts no events. When it ends,
@@ -191,7 +198,7 @@ then the retirements, and only then takes the next command.
    With no free page the entry is removed and its slots leave the window.
 
 An old ping that is bad at commit is retired by the commit itself. The work
-takes at most 10 + 5 Q + 70 B cycles after the commit or skip handshake, for Q
+takes at most 10 + 5 Q + 71 B cycles after the commit or skip handshake, for Q
 queued write-backs (at most 8) and B bad pages. This bound is read off the
 state machines and was not measured by a make target.
 
@@ -216,7 +223,8 @@ Verification
 It asserts that every page is exactly one of free, in use and retired; that no
 page is both read and written between a begin and the following commit or
 skip; that every pass read hits a closed page or the ping of the pass layer
-with a valid slot in the line and is neither free nor retired; that pong
+with a valid slot in the line and is neither free nor retired; that every
+allocation takes the lowest free page of the pool; that pong
 writes go only to the pass layer's pong; that closed pages stay inside the
 window and the ping holds no future slot; that each store sees one access a
 cycle in its phase; the stream and log handshakes; the queue bounds; and the
@@ -231,7 +239,7 @@ frames, and bad marks only on pages the frame reads. The ``prove`` task uses
 the PDR engine, which gives an unbounded proof, so every begin is covered
 whatever its number of page operations. The ``cover`` task (depth 30) reaches a
 begin with three page operations in step 22 and a retirement with a remap copy
-in step 9. By our reading three is the most a begin can do at this size (the
+in step 10. By our reading three is the most a begin can do at this size (the
 closed page ages out, the ping is closed and the pong is allocated), and a
 cover of four operations was not reached within 40 steps. The proof covers the tables alone. The
 players, the RAM and the repair engine are represented by the free inputs.

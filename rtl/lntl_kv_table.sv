@@ -117,22 +117,35 @@ module lntl_kv_table
   assign ping_out = LogicalW'(frame_logical - open_logical_q) >= LogicalW'(WindowLen);
 
   // LOWEST-FREE PICKER
+  // The search runs on the registered pool and its result is used a cycle later. A release in that
+  // cycle is merged in by a compare. No allocation follows an allocation or a retirement directly,
+  // so the release is the only pool change the merge has to cover.
   logic [NumPages-1:0] available;
+  logic search_valid;
+  logic [PageW-1:0] search_page;
+  logic search_valid_q;
+  logic [PageW-1:0] search_page_q;
+  logic released_q;
+  logic [PageW-1:0] released_page_q;
   logic pick_valid;
   logic [PageW-1:0] pick_page;
 
   assign available = free_q & ~retired_q;
 
   always_comb begin
-    pick_valid = 1'b0;
-    pick_page  = '0;
+    search_valid = 1'b0;
+    search_page  = '0;
     for (int p = NumPages - 1; p >= 0; p--) begin
       if (available[p]) begin
-        pick_valid = 1'b1;
-        pick_page  = PageW'(p);
+        search_valid = 1'b1;
+        search_page  = PageW'(p);
       end
     end
   end
+
+  assign pick_valid = search_valid_q || released_q;
+  assign pick_page = released_q && (!search_valid_q || released_page_q < search_page_q) ?
+      released_page_q : search_page_q;
 
   // LOWEST BAD PAGE
   logic bad_valid;
@@ -178,6 +191,17 @@ module lntl_kv_table
     end
   end
 
+  // REGISTERED RETIREMENT LOOKUP
+  // The retirement acts on the lookup of the previous cycle. It waits a cycle when that cycle
+  // changed a table or the bad bitmap, so that it never acts on a stale page.
+  logic found_bad_valid_q;
+  logic [PageW-1:0] found_bad_page_q;
+  logic found_ref_valid_q;
+  logic [LayerW-1:0] found_ref_layer_q;
+  logic [CountW-1:0] found_ref_index_q;
+  logic found_ref_ping_q;
+  logic found_fresh_q;
+
   // index padded to a power of two, so that no read passes the end
   logic [2**PageW-1:0] bad_padded;
   logic ping_bad;
@@ -199,7 +223,7 @@ module lntl_kv_table
     alloc_en = 1'b0;
     alloc_page = pick_page;
     retire_en = 1'b0;
-    retire_page = bad_page;
+    retire_page = found_bad_page_q;
     unique case (state_q)
       StRelease: begin
         release_en   = (count != '0) && (flush_q || head_out);
@@ -227,8 +251,8 @@ module lntl_kv_table
         release_page = pong_page_q[layer_q];
       end
       StRetire: begin
-        retire_en = bad_valid;
-        alloc_en  = bad_valid && ref_valid && pick_valid;
+        retire_en = found_fresh_q && found_bad_valid_q;
+        alloc_en  = retire_en && found_ref_valid_q && pick_valid;
       end
       default: ;
     endcase
@@ -251,6 +275,35 @@ module lntl_kv_table
       free_q <= (free_q | release_bit) & ~alloc_bit & ~retire_bit;
       retired_q <= retired_q | retire_bit;
       bad_q <= (bad_q | bad_set_i) & ~retire_bit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      search_valid_q <= 1'b1;
+      search_page_q <= '0;
+      released_q <= 1'b0;
+      released_page_q <= '0;
+      found_bad_valid_q <= 1'b0;
+      found_bad_page_q <= '0;
+      found_ref_valid_q <= 1'b0;
+      found_ref_layer_q <= '0;
+      found_ref_index_q <= '0;
+      found_ref_ping_q <= 1'b0;
+      found_fresh_q <= 1'b0;
+    end else begin
+      search_valid_q <= search_valid;
+      search_page_q <= search_page;
+      released_q <= release_en;
+      released_page_q <= release_page;
+      found_bad_valid_q <= bad_valid;
+      found_bad_page_q <= bad_page;
+      found_ref_valid_q <= ref_valid;
+      found_ref_layer_q <= ref_layer;
+      found_ref_index_q <= ref_index;
+      found_ref_ping_q <= ref_ping;
+      found_fresh_q <= bad_set_i == '0 && (state_q == StWriteBack || state_q == StCopy ||
+          (state_q == StRetire && !retire_en));
     end
   end
 
@@ -313,12 +366,12 @@ module lntl_kv_table
         end
 
         StRetire: begin
-          if (!bad_valid) begin
+          if (found_fresh_q && !found_bad_valid_q) begin
             state_q <= StIdle;
           end else if (alloc_en) begin
-            ref_layer_q <= ref_layer;
-            ref_index_q <= ref_index;
-            ref_ping_q <= ref_ping;
+            ref_layer_q <= found_ref_layer_q;
+            ref_index_q <= found_ref_index_q;
+            ref_ping_q <= found_ref_ping_q;
             state_q <= StCopy;
           end
         end
@@ -402,24 +455,24 @@ module lntl_kv_table
 
         // points the table at the copy, or drops the page with no spare
         StRetire: begin
-          if (bad_valid && ref_valid) begin
-            if (ref_ping) begin
+          if (retire_en && found_ref_valid_q) begin
+            if (found_ref_ping_q) begin
               if (alloc_en) begin
-                ping_page_q[ref_layer] <= alloc_page;
+                ping_page_q[found_ref_layer_q] <= alloc_page;
               end else begin
-                ping_valid_q[ref_layer] <= 1'b0;
+                ping_valid_q[found_ref_layer_q] <= 1'b0;
               end
             end else if (alloc_en) begin
-              closed_page_q[ref_layer][ref_index] <= alloc_page;
+              closed_page_q[found_ref_layer_q][found_ref_index_q] <= alloc_page;
             end else begin
               for (int k = 0; k < ClosedMax - 1; k++) begin
-                if (CountW'(k) >= ref_index) begin
-                  closed_page_q[ref_layer][k] <= closed_page_q[ref_layer][k+1];
-                  closed_logical_q[ref_layer][k] <= closed_logical_q[ref_layer][k+1];
-                  closed_mask_q[ref_layer][k] <= closed_mask_q[ref_layer][k+1];
+                if (CountW'(k) >= found_ref_index_q) begin
+                  closed_page_q[found_ref_layer_q][k] <= closed_page_q[found_ref_layer_q][k+1];
+                  closed_logical_q[found_ref_layer_q][k] <= closed_logical_q[found_ref_layer_q][k+1];
+                  closed_mask_q[found_ref_layer_q][k] <= closed_mask_q[found_ref_layer_q][k+1];
                 end
               end
-              count_q[ref_layer] <= count_q[ref_layer] - 1'b1;
+              count_q[found_ref_layer_q] <= count_q[found_ref_layer_q] - 1'b1;
             end
           end
         end
@@ -456,20 +509,20 @@ module lntl_kv_table
 
   assign writeback_start_o = writeback_start_q;
   assign copy_start_o = state_q == StRetire && alloc_en;
-  assign copy_source_o = bad_page;
+  assign copy_source_o = found_bad_page_q;
   assign copy_target_o = alloc_page;
   always_comb begin
-    copy_mask_o = ping_mask_q[ref_layer];
+    copy_mask_o = ping_mask_q[found_ref_layer_q];
     for (int k = 0; k < ClosedMax; k++) begin
-      if (!ref_ping && ref_index == CountW'(k)) begin
-        copy_mask_o = closed_mask_q[ref_layer][k];
+      if (!found_ref_ping_q && found_ref_index_q == CountW'(k)) begin
+        copy_mask_o = closed_mask_q[found_ref_layer_q][k];
       end
     end
   end
 
   assign retire_o = retire_en;
   assign retire_page_o = retire_page;
-  assign retire_layer_o = state_q == StRetire ? ref_layer : layer_q;
+  assign retire_layer_o = state_q == StRetire ? found_ref_layer_q : layer_q;
 
   // OUTPUTS
   assign idle_o = state_q == StIdle;

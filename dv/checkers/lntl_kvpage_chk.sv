@@ -47,6 +47,8 @@ module lntl_kvpage_chk
     input logic [NumLayers-1:0][    PageW-1:0]                pong_page,
     input logic [ NumPages-1:0]                               free,
     input logic [ NumPages-1:0]                               retired,
+    input logic                                               alloc,
+    input logic [    PageW-1:0]                               alloc_page,
     input seq_t                                               frame_seq,
 
     // STORES AND PASSES
@@ -187,6 +189,28 @@ module lntl_kvpage_chk
   a_pool :
   assert property (@(posedge clk_i) disable iff (!checks_on) pool_ok)
   else $error("a page is lost from the pool or held twice");
+
+  // ALLOCATION TAKES THE LOWEST FREE PAGE
+  // The table picks from a search registered a cycle earlier, so the page is checked here against
+  // the pool of the allocating cycle.
+  logic lowest_valid;
+  logic [PageW-1:0] lowest_page;
+
+  always_comb begin
+    lowest_valid = 1'b0;
+    lowest_page  = '0;
+    for (int p = NumPages - 1; p >= 0; p--) begin
+      if (free[p] && !retired[p]) begin
+        lowest_valid = 1'b1;
+        lowest_page  = PageW'(p);
+      end
+    end
+  end
+
+  a_alloc_lowest :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      alloc |-> lowest_valid && alloc_page == lowest_page)
+  else $error("allocation missed the lowest free page");
 
   // NO PAGE WRITTEN AND READ IN ONE FRAME
   logic in_frame_q;
@@ -356,6 +380,8 @@ bind lntl_kvpage lntl_kvpage_chk #(
     .pong_page       (pong_page),
     .free            (u_table.free_q),
     .retired         (u_table.retired_q),
+    .alloc           (u_table.alloc_en),
+    .alloc_page      (u_table.alloc_page),
     .frame_seq       (frame_seq),
     .pass_active     (pass_active_q),
     .pass_layer      (pass_layer_q),
