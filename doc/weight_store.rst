@@ -26,10 +26,17 @@ Word w of a line is data bits 64w+63 to 64w, and its check bits are bits
 We give the whole store one access a cycle, on one address and write bus
 shared by the banks. The traffic needs no more, and a single bus keeps the
 arbiter and the read mux small. Every write goes through four ``lntl_secded_enc`` encoders, so
-check bits are always computed from the data being written. A read is
-registered at the macro. In the next cycle the bank is selected by a
-registered one-hot mask and four ``lntl_secded_dec`` decoders correct it, and
-the result is registered in the prefetch FIFO or in the engine.
+check bits are always computed from the data being written.
+
+The granted access is registered ahead of the banks. The bank requests are
+decoded before that register, one flop per bank. The row, write enable, data
+and check bits are held in three copies, one for each group of six banks
+(12 macros), so that no register drives all 36 macros. The copies carry a
+``keep`` attribute, because synthesis would otherwise merge them. A read is
+then registered at the macro, and in the cycle after that the bank is
+selected by a registered one-hot mask and four ``lntl_secded_dec`` decoders
+correct it. The result is registered in the prefetch FIFO or in the engine,
+so a decoded line is available two cycles after its access was granted.
 
 Weight stream
 -------------
@@ -52,11 +59,11 @@ bits 127:0 of a line first, on ``wgt`` for the MAC or on ``gain`` for post.
      - equal to ``fin``. The store does not know row lengths, and the MAC
        takes the end of a dot product from ``act.last``
 
-The reader keeps a command queue of two entries and a prefetch FIFO of two
-decoded lines. It reads a line when the FIFO has room for it, and we limit it
-to one read every second cycle. Two slices leave per line, so the stream sustains 16 bytes a
+The reader keeps a command queue of two entries and a prefetch FIFO of three
+decoded lines. It reads a line when the FIFO has room for it and for the two
+reads that can be in flight, and we limit it to one read every second cycle. Two slices leave per line, so the stream sustains 16 bytes a
 cycle while the consumer is ready, and every bank has at least one free cycle
-in any two. The first slice of a command is valid three cycles after the
+in any two. The first slice of a command is valid four cycles after the
 command handshake on an idle stream. The next command's first line is read
 two cycles after the previous command's last line, so commands queued back to
 back leave no bubble between them.
@@ -134,7 +141,7 @@ and no uncorrectable one. A line with an uncorrectable word is left as it is.
 
 - The write-back queue holds four line numbers. A write-back request that
   finds it full is dropped and counted as ``EvWWbDrop``. The engine takes
-  five to seven cycles per line under a full stream, and the stream can
+  six to eight cycles per line under a full stream, and the stream can
   deliver a line every two cycles, so a long run of corrected lines in one
   command can overflow the queue.
 - The re-read of a queued line does not count its corrected word again.

@@ -56,7 +56,14 @@ module lntl_fifo #(
     end
   end
 
-  assign data_o  = slots[read_ptr];
+  // The read pointer wraps at the last slot. With a depth that is not a power of two, the
+  // unused pointer values read slot 0 so that the read mux has no undefined arm.
+  if (Depth == (1 << PtrW)) begin : g_read
+    assign data_o = slots[read_ptr];
+  end else begin : g_read_wrap
+    assign data_o = (read_ptr > LastSlot) ? slots[0] : slots[read_ptr];
+  end
+
   assign count_o = count;
 
 endmodule

@@ -228,19 +228,60 @@ module lntl_wmem
     );
   end
 
-  // BANKS
+  // STORE REQUEST REGISTER
+  // Each bank group gets its own copy of the row, write enable and write data, so that no register
+  // drives all 36 macros. The copies are kept apart in synthesis, which would otherwise merge them.
+  localparam int unsigned BankGroups = 3;
+  localparam int unsigned GroupBanks = WgtBanks / BankGroups;
+
   logic [WgtBanks-1:0] bank_req;
+  logic [WgtBanks-1:0] store_req;
+  logic store_read;
+  logic store_stream;
+  wgt_line_t store_line;
+  (* keep *) logic [BankGroups-1:0] store_write;
+  (* keep *) logic [BankAddrW-1:0] store_row[BankGroups];
+  (* keep *) logic [EccLineW-1:0] store_wdata[BankGroups];
+
+  for (genvar b = 0; b < WgtBanks; b++) begin : g_bank_req
+    assign bank_req[b] = access_valid && (access_line[WgtLineW-1:BankAddrW] == BankW'(b));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      store_req    <= '0;
+      store_read   <= 1'b0;
+      store_stream <= 1'b0;
+      store_line   <= '0;
+      store_write  <= '0;
+    end else begin
+      store_req    <= bank_req;
+      store_read   <= access_valid && !access_write;
+      store_stream <= access_is_stream;
+      store_line   <= access_line;
+      store_write  <= {BankGroups{access_write}};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (access_valid) begin
+      for (int g = 0; g < BankGroups; g++) begin
+        store_row[g]   <= access_line[BankAddrW-1:0];
+        store_wdata[g] <= {access_check, access_data};
+      end
+    end
+  end
+
+  // BANKS
   logic [EccLineW-1:0] bank_rdata[WgtBanks];
 
   for (genvar b = 0; b < WgtBanks; b++) begin : g_bank
-    assign bank_req[b] = access_valid && (access_line[WgtLineW-1:BankAddrW] == BankW'(b));
-
     lntl_ram_line u_ram (
         .clk_i  (clk_i),
-        .req_i  (bank_req[b]),
-        .we_i   (access_write),
-        .addr_i (access_line[BankAddrW-1:0]),
-        .wdata_i({access_check, access_data}),
+        .req_i  (store_req[b]),
+        .we_i   (store_write[b/GroupBanks]),
+        .addr_i (store_row[b/GroupBanks]),
+        .wdata_i(store_wdata[b/GroupBanks]),
         .rdata_o(bank_rdata[b])
     );
   end
@@ -253,10 +294,10 @@ module lntl_wmem
       read_line   <= '0;
       read_banks  <= '0;
     end else begin
-      read_valid  <= access_valid && !access_write;
-      read_stream <= access_is_stream;
-      read_line   <= access_line;
-      read_banks  <= access_write ? '0 : bank_req;
+      read_valid  <= store_read;
+      read_stream <= store_stream;
+      read_line   <= store_line;
+      read_banks  <= store_read ? store_req : '0;
     end
   end
 

@@ -18,7 +18,7 @@ module lntl_wmem_stream
     // LINE READS
     output logic                  read_o,
     output wgt_line_t             read_line_o,
-    input  logic                  resp_valid_i,  // decoded line of the read issued last cycle
+    input  logic                  resp_valid_i,  // decoded line of the read issued two cycles ago
     input  logic      [LineW-1:0] resp_data_i,
     output logic                  resp_take_o,
 
@@ -31,7 +31,7 @@ module lntl_wmem_stream
 );
 
   localparam int unsigned CmdDepth = 2;
-  localparam int unsigned PrefetchLines = 2;
+  localparam int unsigned PrefetchLines = 3;
   localparam int unsigned CmdCountW = $clog2(CmdDepth + 1);
   localparam int unsigned PrefetchCountW = $clog2(PrefetchLines + 1);
   localparam int unsigned LineCountW = $bits(cmd_i.count);
@@ -74,9 +74,9 @@ module lntl_wmem_stream
   wgt_line_t line;
   logic [LineCountW-1:0] left;
   wdest_e dest;
-  logic in_flight;  // read issued last cycle
-  wdest_e flight_dest;
-  logic flight_fin;
+  logic [1:0] in_flight;  // reads in the store request register and at the macro
+  wdest_e flight_dest[2];
+  logic flight_fin[2];
 
   wgt_line_t current_line;
   logic [LineCountW-1:0] current_left;
@@ -98,18 +98,20 @@ module lntl_wmem_stream
   assign current_fin = current_left <= LineCountW'(1);
   assign have_line = active || !cmd_empty;
 
-  // No read follows a read, so that every bank has a free cycle in any two.
-  assign room = (prefetch_count + PrefetchCountW'(in_flight)) < PrefetchCountW'(PrefetchLines);
-  assign read_o = have_line && room && !in_flight && !hold_i && !abort_i;
+  // No read follows a read, so that every bank has a free cycle in any two. The FIFO has room
+  // for both reads in flight, which keeps a line every second cycle through the two-cycle read.
+  assign room = (prefetch_count + PrefetchCountW'(in_flight[0]) + PrefetchCountW'(in_flight[1])) <
+      PrefetchCountW'(PrefetchLines);
+  assign read_o = have_line && room && !in_flight[0] && !hold_i && !abort_i;
   assign read_line_o = current_line;
   assign cmd_pop = read_o && !active;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || abort_i) begin
       active    <= 1'b0;
-      in_flight <= 1'b0;
+      in_flight <= '0;
     end else begin
-      in_flight <= read_o;
+      in_flight <= {in_flight[0], read_o};
       if (read_o) begin
         active <= !current_fin;
       end
@@ -118,19 +120,26 @@ module lntl_wmem_stream
 
   always_ff @(posedge clk_i) begin
     if (read_o) begin
-      line        <= current_line + 1'b1;
-      left        <= current_left - 1'b1;
-      dest        <= current_dest;
-      flight_dest <= current_dest;
-      flight_fin  <= current_fin;
+      line           <= current_line + 1'b1;
+      left           <= current_left - 1'b1;
+      dest           <= current_dest;
+      flight_dest[0] <= current_dest;
+      flight_fin[0]  <= current_fin;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_flight[0]) begin
+      flight_dest[1] <= flight_dest[0];
+      flight_fin[1]  <= flight_fin[0];
     end
   end
 
   // PREFETCH FIFO
   assign prefetch_empty = prefetch_count == '0;
-  assign resp_take_o = resp_valid_i && in_flight && !abort_i;
+  assign resp_take_o = resp_valid_i && in_flight[1] && !abort_i;
   assign prefetch_push = resp_take_o;
-  assign prefetch_in = '{dest: flight_dest, fin: flight_fin, data: resp_data_i};
+  assign prefetch_in = '{dest: flight_dest[1], fin: flight_fin[1], data: resp_data_i};
 
   lntl_fifo #(
       .Width($bits(prefetch_t)),
@@ -165,6 +174,6 @@ module lntl_wmem_stream
     end
   end
 
-  assign idle_o = !active && cmd_empty && prefetch_empty && !in_flight;
+  assign idle_o = !active && cmd_empty && prefetch_empty && (in_flight == '0);
 
 endmodule

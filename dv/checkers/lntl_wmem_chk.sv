@@ -41,14 +41,15 @@ module lntl_wmem_chk
     input err_rec_t log_rec,
 
     // STORE ACCESS
-    input logic      load_busy,
-    input logic      load_write,
-    input wgt_line_t load_line,
-    input logic      stream_read,
-    input logic      maint_grant,
-    input logic      maint_access,
-    input wgt_line_t maint_line,
-    input logic      scrub_op,
+    input logic                     load_busy,
+    input logic                     load_write,
+    input wgt_line_t                load_line,
+    input logic                     stream_read,
+    input logic                     maint_grant,
+    input logic                     maint_access,
+    input wgt_line_t                maint_line,
+    input logic                     scrub_op,
+    input logic      [WgtBanks-1:0] store_req,
 
     // QUEUES
     input logic       cmd_push,
@@ -174,6 +175,9 @@ module lntl_wmem_chk
       {load_write, stream_read, maint_grant}
   ));
 
+  a_one_bank_request :
+  assert property (@(posedge clk_i) disable iff (!checks_on) $onehot0(store_req));
+
   a_no_stream_during_load :
   assert property (@(posedge clk_i) disable iff (!checks_on) stream_read |-> !load_busy);
 
@@ -272,6 +276,7 @@ bind lntl_wmem lntl_wmem_chk u_wmem_chk (
     .maint_access  (maint_access),
     .maint_line    (maint_line),
     .scrub_op      (scrub_op),
+    .store_req     (store_req),
     .cmd_push      (u_stream.cmd_push),
     .cmd_pop       (u_stream.cmd_pop),
     .cmd_count     (u_stream.cmd_count),
