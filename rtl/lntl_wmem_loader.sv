@@ -148,6 +148,16 @@ module lntl_wmem_loader
     end
   end
 
+  // A burst never crosses 4 KiB, so the page number steps only when a burst ends on the
+  // boundary. Only the 9-bit beat offset is added, which keeps the carry out of the upper bits.
+  logic page_end;
+  logic [31:12] next_page;
+  logic [11:3] next_offset;
+
+  assign page_end = (to_page <= PageBeatW'(MaxBurstBeats)) && (issue_left >= BeatCountW'(to_page));
+  assign next_page = page_end ? next_addr[31:12] + 1'b1 : next_addr[31:12];
+  assign next_offset = page_end ? '0 : next_addr[11:3] + burst_beats[8:0];
+
   assign issue = (state == LoadRun) && (issue_left != '0) &&
       (outstanding < BurstCountW'(MaxBursts)) && (!ar_valid || m_axi_arready);
 
@@ -200,7 +210,7 @@ module lntl_wmem_loader
       received   <= '0;
     end else begin
       if (issue) begin
-        next_addr  <= next_addr + 32'({burst_beats, 3'b000});
+        next_addr  <= {next_page, next_offset, 3'b000};
         issue_left <= issue_left - burst_beats;
       end
       if (beat_used) begin
