@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had not written it
 and who read only the requirements and the plan. They worked concrete cases
 through it and reported faults they could show. A second reading of the plan
-added four cases (S1 to S4). Every row names the test that covers it. The
+added four cases (S1 to S4). A reading of the RTL against the specification
+added two more (D1 and D2), which changed the specification. Every row names
+the test that covers it. The
 status of each test is in the known-issues list of the README.
 
 .. list-table::
@@ -24,8 +26,8 @@ status of each test is in the known-issues list of the README.
      - high
      - Zero is absorbing in the multiply, the linear conversion and the
        division. RMSNorm of an all-zero vector is zero.
-     - ``test-model`` (zero cases of the rules module); top test
-       ``test_silent_and_short_frames``
+     - ``make test-model`` (zero cases in ``test_lns8``);
+       ``test_top.silent_and_short``
    * - R2
      - The softmax numerator saturated before the division. Identical keys
        give a denominator near 128, and with values of 4 the sum 512 clipped
@@ -33,15 +35,15 @@ status of each test is in the known-issues list of the README.
      - high
      - Numerator and denominator are converted with unsaturated exponents,
        subtracted, and only then saturated.
-     - smax bench ``test_equal_scores_large_values``; top test
-       ``test_stationary_tone``
+     - ``test_smax.test_equal_scores_large_values``;
+       ``test_top.stationary_tone``
    * - R3
      - A residual stream in LNS8 compounds nine roundings, and the 2 dB
        maximum mask error fails near z = 0.
      - high
      - x is held as 64 signed 32-bit linear values. Wo and W2 sums are added
        linearly, and x is converted only as the input of RMSNorm.
-     - top test ``test_accuracy``
+     - ``test_top_accuracy.accuracy``; ``test_top.main``
    * - R4
      - A bad ping met commit and skip. A double-bit error in the pong
        committed in frame F is found in F+1. The commit returned the old ping
@@ -52,9 +54,10 @@ status of each test is in the known-issues list of the README.
        Its good slots are remapped (the pong on a commit, a copy into a spare
        after a skip or for a closed page), and only the failing slot leaves
        the window.
-     - top tests ``test_kv_ue_rotating_commit`` and
-       ``test_kv_ue_rotating_abort``; pool assertion in the KV cache checker;
-       ``formal``
+     - ``test_top_errors.kv_rotated_page_commit``,
+       ``kv_rotated_page_abort`` and ``kv_pong_in_flight``;
+       ``test_kvpage.test_ue_rotated_page_commit`` and ``_abort``; pool
+       assertion in the KV cache checker; ``make formal``
    * - R5
      - An abort could cut the cache bookkeeping. A deadline during a begin
        left a page allocated but in no table, and a commit before the mask
@@ -65,8 +68,10 @@ status of each test is in the known-issues list of the README.
        never cuts. The commit happens in the cycle of the mask handoff, where
        the watchdog stops, and an abort replaces the commit with exactly one
        skip.
-     - top test ``test_deadline_sweep`` (during begin, in the last
-       feed-forward pass, at the commit cycle)
+     - ``test_top_errors.deadline_phases`` (during begin, in the last
+       feed-forward pass, at the commit cycle);
+       ``test_top_review_deadline.deadline_sweep``;
+       ``test_top_review.flush_on_aborted_frame``
    * - R6
      - The scrubber met never-written lines and the loader. Lines 4,370 to
        4,479 hold power-up contents, so scrubbing them forced a bypass that no
@@ -76,8 +81,10 @@ status of each test is in the known-issues list of the README.
      - The scrubber walks only lines 0 to 4,369 and only while the weights are
        valid. A load start stops it, empties the weight write-back queue and
        drops a pending scrubber bypass.
-     - top tests ``test_scrub_random_state`` and
-       ``test_reload_with_queued_writeback``
+     - ``test_top_errors.weight_scrub_errors`` (scrubbing from random RAM
+       state); ``test_top_review.scrub_error_meets_load``. A reload with a
+       scrubber write-back still queued is not yet tested at the top level
+       (README, known issues)
    * - R7
      - The framing rules contradicted each other when a frame without TLAST
        was followed by a good frame.
@@ -85,21 +92,23 @@ status of each test is in the known-issues list of the README.
      - A frame ends at TLAST or the fourth beat. Later beats are dropped up to
        TLAST only while TUSER equals the frame's number, and TUSER is held for
        the whole frame.
-     - top test ``test_tlast_faults``
+     - ``test_top_errors.framing``; ``test_top_regs.intake_framing``
    * - R8
      - The begin bound was 10 page operations per layer, not 8. After slot 15
        a gap of 127 releases seven closed pages and the old read copy, closes
        the open page and allocates a pong.
      - medium
      - The bound is 8 releases, 1 close and 1 allocation per layer.
-     - top test ``test_gap_sizes``; proof depth of ``formal``
+     - ``test_top_errors.sequence_gaps``; ``test_kvpage.test_gap_bound``;
+       cover run of ``make formal``
    * - R9
      - The frame's own slot as a separate block filled both smax score buffers
        at each head boundary and stalled the MAC about 16 cycles a head.
      - low
      - The own slot joins the ping's block (up to 17 scores), and each head in
        flight has its own maximum.
-     - lane utilization measured by ``test_main``
+     - lane utilization of ``test_top.main``;
+       ``test_smax.test_score_rate_full_window``
    * - S1
      - A KV line with a one-bit error in slot 4's word and a two-bit error in
        slot 5's word. A write-back rewrites all four words, because the RAM has
@@ -108,7 +117,8 @@ status of each test is in the known-issues list of the README.
      - Write-backs to a bad page are skipped. A write-back re-read that finds
        an uncorrectable word in a valid slot leaves the line alone and marks
        the page bad for retirement before the next begin.
-     - top test ``test_kv_mixed_errors_one_line``
+     - ``test_top_errors.kv_mixed_line``;
+       ``test_kvpage.test_write_back_finds_ue``
    * - S2
      - A host flush with frames 100 and 101 buffered and the output stalled,
        followed by frame 96. Frame 96 set the expectation, saw no backward
@@ -117,14 +127,17 @@ status of each test is in the known-issues list of the README.
      - A host flush is attached to the next frame that ingress starts to
        accept and applied at its begin. Every accepted frame sets the expected
        number.
-     - top test ``test_host_flush_buffered``
+     - ``test_top_errors.host_flush_buffered``
    * - S3
      - A fade-in that moved one code a frame toward a network mask alternating
        between -8 and 0 never ended, leaving every second frame 4.5 dB wrong.
      - high
      - On the k-th network frame after bypass each band is clamped to within
        8 - k codes of the network code, so the fade-in ends by the eighth frame.
-     - top test ``test_fade_in_ends``
+       A band can then step by more than one code when the network mask itself
+       moves (README, known issues).
+     - ``test_top_errors.weight_stream_errors`` (fade-in within 8 - k codes
+       and equal from the eighth frame); ``test_model.test_fade_in_after_reload``
    * - S4
      - A frame cut off after two beats without TLAST, followed by a good
        frame. The good frame's first two beats completed the cut-off frame and
@@ -132,4 +145,22 @@ status of each test is in the known-issues list of the README.
      - medium
      - A frame also ends when TUSER changes before its fourth beat. The short
        frame is padded and counted, and the new beat starts the next frame.
-     - top test ``test_tlast_faults``
+     - ``test_top_errors.framing``; ``test_top_regs.intake_framing``
+   * - D1
+     - A scrubber uncorrectable word whose report reaches the sequencer one
+       cycle after the load start set the pending bypass again, so the first
+       frame after a good reload was a fallback frame.
+     - medium
+     - An uncorrectable word that the scrubber reports while a load runs is
+       dropped.
+     - ``test_top_review.scrub_error_meets_load``
+   * - D2
+     - A deadline that expired while the cache was still busy with the
+       previous frame's write-backs aborted the frame before its begin was
+       taken. The frame then never aged the pages, and a host flush it carried
+       was lost.
+     - medium
+     - After the drain the sequencer issues the begin that was not taken, then
+       the skip, so every dispatched frame is a cache frame with its flush
+       applied.
+     - ``test_top_review.flush_on_aborted_frame``

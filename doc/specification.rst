@@ -313,6 +313,12 @@ Watchdog and abort
   within a fixed bound, the KV cache first finishes a transaction it has
   started, the sequencer issues exactly one skip, and the fallback mask is
   written into the frame's reserved slot. No second begin is issued.
+- If the abort comes before the cache has taken the frame's begin (it may
+  still be busy with the previous frame's write-backs), the sequencer issues
+  that begin after the drain and then the skip. Every dispatched frame thus
+  ages the pages and applies its flush.
+- An uncorrectable word that the scrubber reports while a load runs is
+  dropped, because the load replaces the line and ends the bypass anyway.
 
 Reset
 -----
