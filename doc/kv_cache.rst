@@ -188,9 +188,11 @@ then the retirements, and only then takes the next command.
    back. Otherwise the line stays unwritten, the page is marked bad and each
    failed word gives ``EvKvUe``.
 #. Retirement, lowest bad page first: the page is retired (``EvKvRetire``).
-   The lowest bad page and its table entry are looked up one cycle ahead in
-   registers. A cycle that changes a table or the bad bitmap makes the lookup
-   stale, so the sequencer waits one cycle after each retirement.
+   The lowest bad page and its table entry are looked up in two register
+   stages, one search each. A cycle that changes a table or the bad bitmap
+   makes the lookup stale for two cycles, so the sequencer waits two cycles
+   after each retirement. The table update after the last write-back comes
+   early enough that a frame end without bad pages waits for nothing.
    If a table still holds it, the lowest free page is taken as the copy, the
    table entry points at the copy at once, and the 32 K and 32 V lines are
    copied with every line re-decoded. The copy counts no events. When it ends,
@@ -198,7 +200,7 @@ then the retirements, and only then takes the next command.
    With no free page the entry is removed and its slots leave the window.
 
 An old ping that is bad at commit is retired by the commit itself. The work
-takes at most 10 + 5 Q + 71 B cycles after the commit or skip handshake, for Q
+takes at most 10 + 5 Q + 72 B cycles after the commit or skip handshake, for Q
 queued write-backs (at most 8) and B bad pages. This bound is read off the
 state machines and was not measured by a make target.
 
@@ -238,8 +240,8 @@ commit or skip inside, a flush with every backward step or step over 128
 frames, and bad marks only on pages the frame reads. The ``prove`` task uses
 the PDR engine, which gives an unbounded proof, so every begin is covered
 whatever its number of page operations. The ``cover`` task (depth 30) reaches a
-begin with three page operations in step 22 and a retirement with a remap copy
-in step 10. By our reading three is the most a begin can do at this size (the
+begin with three page operations in step 24 and a retirement with a remap copy
+in step 11. By our reading three is the most a begin can do at this size (the
 closed page ages out, the ping is closed and the pong is allocated), and a
 cover of four operations was not reached within 40 steps. The proof covers the tables alone. The
 players, the RAM and the repair engine are represented by the free inputs.

@@ -162,6 +162,9 @@ module lntl_kv_table
     end
   end
 
+  logic lowest_bad_valid_q;
+  logic [PageW-1:0] lowest_bad_page_q;
+
   // TABLE ENTRY OF THE BAD PAGE
   logic ref_valid;
   logic [LayerW-1:0] ref_layer;
@@ -174,14 +177,14 @@ module lntl_kv_table
     ref_index = '0;
     ref_ping  = 1'b0;
     for (int l = NumLayers - 1; l >= 0; l--) begin
-      if (ping_valid_q[l] && ping_page_q[l] == bad_page) begin
+      if (ping_valid_q[l] && ping_page_q[l] == lowest_bad_page_q) begin
         ref_valid = 1'b1;
         ref_layer = LayerW'(l);
         ref_index = '0;
         ref_ping  = 1'b1;
       end
       for (int k = ClosedMax - 1; k >= 0; k--) begin
-        if (CountW'(k) < count_q[l] && closed_page_q[l][k] == bad_page) begin
+        if (CountW'(k) < count_q[l] && closed_page_q[l][k] == lowest_bad_page_q) begin
           ref_valid = 1'b1;
           ref_layer = LayerW'(l);
           ref_index = CountW'(k);
@@ -192,8 +195,9 @@ module lntl_kv_table
   end
 
   // REGISTERED RETIREMENT LOOKUP
-  // The retirement acts on the lookup of the previous cycle. It waits a cycle when that cycle
-  // changed a table or the bad bitmap, so that it never acts on a stale page.
+  // The search for the lowest bad page and the search for its table entry take a cycle each, so
+  // the retirement acts on a lookup that started two cycles earlier. It waits while either of
+  // those cycles changed a table or the bad bitmap, so that it never acts on a stale page.
   logic found_bad_valid_q;
   logic [PageW-1:0] found_bad_page_q;
   logic found_ref_valid_q;
@@ -201,6 +205,8 @@ module lntl_kv_table
   logic [CountW-1:0] found_ref_index_q;
   logic found_ref_ping_q;
   logic found_fresh_q;
+  logic settled;
+  logic settled_q;
 
   // index padded to a power of two, so that no read passes the end
   logic [2**PageW-1:0] bad_padded;
@@ -291,21 +297,29 @@ module lntl_kv_table
       found_ref_index_q <= '0;
       found_ref_ping_q <= 1'b0;
       found_fresh_q <= 1'b0;
+      lowest_bad_valid_q <= 1'b0;
+      lowest_bad_page_q <= '0;
+      settled_q <= 1'b0;
     end else begin
       search_valid_q <= search_valid;
       search_page_q <= search_page;
       released_q <= release_en;
       released_page_q <= release_page;
-      found_bad_valid_q <= bad_valid;
-      found_bad_page_q <= bad_page;
+      lowest_bad_valid_q <= bad_valid;
+      lowest_bad_page_q <= bad_page;
+      found_bad_valid_q <= lowest_bad_valid_q;
+      found_bad_page_q <= lowest_bad_page_q;
       found_ref_valid_q <= ref_valid;
       found_ref_layer_q <= ref_layer;
       found_ref_index_q <= ref_index;
       found_ref_ping_q <= ref_ping;
-      found_fresh_q <= bad_set_i == '0 && (state_q == StWriteBack || state_q == StCopy ||
-          (state_q == StRetire && !retire_en));
+      settled_q <= settled;
+      found_fresh_q <= settled && settled_q;
     end
   end
+
+  assign settled = bad_set_i == '0 &&
+      (state_q == StWriteBack || state_q == StCopy || (state_q == StRetire && !retire_en));
 
   // SEQUENCER
   always_ff @(posedge clk_i) begin
