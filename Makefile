@@ -18,7 +18,7 @@ COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
 .PHONY: ci formal mutants lint lint-verilator lint-slang elab synth coverage test test-model test-units test-top \
         $(addprefix test-unit-,$(UNIT_BENCHES)) $(addprefix test-top-,$(TOP_MODULES)) clean
 
-ci: lint test elab
+ci: lint test elab formal mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -84,11 +84,11 @@ formal:
 	cd dv/formal && sby -f -d $(BUILD)/formal/kvpage_cover kvpage.sby cover
 
 # MUTANTS (deliberate test bugs, each applied to a copy)
-MUTANT_UNITS ?= lntl_mac,lntl_lns8,lntl_csa_tree,lntl_res_fifo,lntl_smax
+MUTANT_UNITS ?=
 MUTANT_JOBS ?= 4
 
 mutants:
-	python3 dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
+	python3 dv/mutants/run.py $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)
