@@ -91,3 +91,15 @@ the product. ``make mutants`` runs each row against its test. A mutant counts
 as killed only when its test reports a failure that is not a known issue. A
 copy that does not build, or a run that ends by wall-clock time-out, counts as
 a survivor.
+
+Coverage
+--------
+
+``make coverage`` runs the same cocotb tests under Verilator with line and
+branch coverage and merges them per RTL file (target 90% of lines and of
+branches). No complete run exists yet. A partial merge of the unit benches,
+``test_top``, ``test_top_review``, ``test_top_review_deadline`` and three
+intake tests, on RTL from the middle of a working day rather than one commit,
+reached 96.1% of lines (2,394 of 2,490) and 95.3% of branches (1,019 of
+1,069). No exclusion was needed beyond three elaboration-time functions listed
+in ``dv/coverage/exclusions.txt``.
