@@ -1,6 +1,5 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 BUILD ?= $(ROOT)/build
-FLOW_HOME ?= /opt/orfs/flow
 
 include $(ROOT)/tools/tools.mk
 
@@ -15,7 +14,7 @@ SIM_TOP_BENCH := lntl_attn_tb  # clock generated in the simulator, about twice a
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
 
-.PHONY: ci formal mutants lint lint-verilator lint-slang elab synth coverage test test-model test-units test-top \
+.PHONY: flow-home ci formal mutants lint lint-verilator lint-slang elab synth coverage test test-model test-units test-top \
         $(addprefix test-unit-,$(UNIT_BENCHES)) $(addprefix test-top-,$(TOP_MODULES)) clean
 
 ci: lint test elab formal mutants
@@ -35,11 +34,16 @@ $(BUILD)/elab.f: $(RTL_LIST)
 	mkdir -p $(BUILD)
 	sed 's|^|$(ROOT)/rtl/|' $(RTL_LIST) > $@
 
-elab: $(BUILD)/elab.f
+# The elaboration check and synthesis read the ASAP7 platform of the OpenROAD
+# flow scripts, found through FLOW_HOME in the environment.
+flow-home:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
+
+elab: flow-home $(BUILD)/elab.f
 	$(ELAB_CMD)
 
 # SYNTHESIS
-synth:
+synth: flow-home
 	$(SYNTH_CMD)
 
 # TESTS
