@@ -1139,8 +1139,15 @@ async def load_status_and_performance(dut):
 
 
 # RESET
-def block_reset(env):
-    env.source.flush()
+def block_reset(env, script):
+    """Stop the agents for a reset driven by the script.
+
+    The source keeps TVALID until the script drops it in the cycle rst_ni goes low, because AXI-Stream
+    does not allow TVALID to fall before its handshake outside reset."""
+    env.source.queue.clear()
+    env.source.task.cancel()
+    low = min(cycle for cycle, values in script.drive.items() if values.get("rst_ni") == 0)
+    script.drive[low].setdefault("s_axis_feat_tvalid", 0)
     env.sink.stop()
     for listener in env.clock_reset.reset_listeners:
         listener()
@@ -1182,8 +1189,9 @@ async def reset_and_apb(dut):
     script.at(1, "s_axis_feat_tuser", 0x0ABC)
     script.at(1, "s_axis_feat_tlast", 0)
     script.at(10, "s_axis_feat_tvalid", 0)
-    block_reset(env)
+    block_reset(env, script)
     await script.run(12)
+    env.source.flush()
     env.sink.restart()
     ports = ("s_apb_pready", "s_axis_feat_tready", "m_axis_mask_tvalid", "m_axi_arvalid", "m_axi_rready")
     for cycle in range(1, 9):
@@ -1200,19 +1208,19 @@ async def reset_and_apb(dut):
     await expect_counters(env, ["EvFrameBad", "EvSeqGap", "EvSeqFlush", "EvSeqBack", "EvStrayR"])
     await empty_log(env)
 
-    block_reset(env)
     script = Script(env)
     reset_script_low = 6
     script.at(0, "rst_ni", 0)
     script.at(reset_script_low, "rst_ni", 1)
+    block_reset(env, script)
     await script.run(reset_script_low + 2)
+    env.source.flush()
     env.sink.restart()
     after = await snapshot(env, table)
     wrong = {reg.name: after[reg.name] for reg in table if reg.name in after and after[reg.name] != reg.reset}
     assert not wrong, f"registers not at their reset value after a reset: {wrong}"
 
     # a transfer set up in the last reset cycle waits one cycle
-    block_reset(env)
     script = Script(env)
     script.at(0, "rst_ni", 0)
     script.at(6, "rst_ni", 1)
@@ -1221,21 +1229,24 @@ async def reset_and_apb(dut):
     script.at(7, "s_apb_penable", 1)
     script.at(8, "s_apb_psel", 0)
     script.at(8, "s_apb_penable", 0)
+    block_reset(env, script)
     await script.run(10)
+    env.source.flush()
     env.sink.restart()
     ready = script.column("s_apb_pready")
     assert ready[6:8] == [0, 1], f"PREADY {ready[5:9]} for a write set up in the last reset cycle (cycles 5..8)"
     assert await read(env, "CRC_EXPECT") == 0x0BAD_CAFE, "write set up in the last reset cycle was lost"
 
     # a transfer set up in the first cycle after reset completes with no wait state
-    block_reset(env)
     script = Script(env)
     script.at(0, "rst_ni", 0)
     script.at(6, "rst_ni", 1)
     ident = script.read(6, env.reg("ID"))
     deadline = script.write(8, env.reg("DEADLINE"), 0x4321)
     again = script.read(10, env.reg("DEADLINE"))
+    block_reset(env, script)
     await script.run(13)
+    env.source.flush()
     env.sink.restart()
     no_wait([ident, deadline, again])
     assert ident.rdata == env.regs.get("LNTL_ID_VALUE") and not ident.slverr
@@ -1248,11 +1259,12 @@ async def reset_and_apb(dut):
         env.send_frame(0x0E00 + index, feat)
     await env.cycles(300)
     assert int(dut.m_axis_mask_tvalid.value) and not int(dut.s_axis_feat_tready.value), "intake not backed up"
-    block_reset(env)
     script = Script(env)
     script.at(0, "rst_ni", 0)
     script.at(6, "rst_ni", 1)
+    block_reset(env, script)
     await script.run(8)
+    env.source.flush()
     for cycle in range(6):
         high = [name for name in ("s_axis_feat_tready", "m_axis_mask_tvalid") if script.samples[cycle][name]]
         assert not high, f"{high} high in reset (script cycle {cycle})"
