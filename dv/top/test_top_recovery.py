@@ -9,7 +9,7 @@ from top_env import image_crc, start_env, write_figures
 WARM_FRAMES = 20  # the first page of every layer is closed after frame 16
 # Frames measured after the error. Every case is back within target well inside this span (see the
 # figures), and the span is kept short so that the module stays within its simulation budget.
-AFTER_FRAMES = 36
+AFTER_FRAMES = 100
 HANDLED_FRAMES = 4  # frames sent one at a time while the host watches the interrupt
 FIRST_SEQ = 0x5000
 DEADLINE_SHORT = 64
