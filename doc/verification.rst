@@ -50,6 +50,11 @@ Test plan
      - mask error against float32 on the tone-and-noise sets, recovery after a
        KV and a weight error measured every frame
      - ``make test-top-test_top_accuracy``
+   * - recovery after single errors
+     - a CRC failure on reload, a deadline expiry, and uncorrectable KV words in
+       layers 2 and 3, each measured every frame against float32 for 100
+       frames and bit-exactly against the model
+     - ``make test-top-test_top_recovery``
    * - errors
      - KV errors in closed, ping and pong pages (with commit and with abort),
        two errors in one line, weight errors in the stream and by the
