@@ -150,6 +150,26 @@ class Handshake(Clocked):
                 self.cycles.append(self.cycle())
 
 
+async def cycle_watchdog(clk, limit):
+    """Fails the test once it has run limit cycles."""
+    for _ in range(limit):
+        await RisingEdge(clk)
+    raise AssertionError(f"cycle watchdog: test still running after {limit} cycles")
+
+
+async def watch_reset_transfers(clk, rst_n, streams, report, cycle):
+    """Reports any transfer on the (name, valid, ready) streams after the first cycle of reset."""
+    in_reset = 0
+    while True:
+        await RisingEdge(clk)
+        in_reset = in_reset + 1 if not read_int(rst_n) else 0
+        if in_reset < 2:
+            continue
+        for name, valid, ready in streams:
+            if read_int(valid) and read_int(ready):
+                report(f"cycle {cycle()}: {name} transfer during reset")
+
+
 def bytes_to_int(values):
     word = 0
     for index, byte in enumerate(values):

@@ -6,7 +6,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
 
 import lns8
-from valid_ready import Handshake, Sink, Source, Throttle, bytes_to_int, read_int, signed32
+from valid_ready import (Handshake, Sink, Source, Throttle, bytes_to_int, cycle_watchdog, read_int, signed32,
+                         watch_reset_transfers)
 
 PERIOD_NS = 2
 LANES = 16
@@ -123,15 +124,10 @@ class MacBench:
             cocotb.start_soon(unit.run())
         cocotb.start_soon(self.watch_active())
         cocotb.start_soon(self.watch_reset())
-        cocotb.start_soon(self.watchdog(WATCHDOG))
+        cocotb.start_soon(cycle_watchdog(self.clk, WATCHDOG))
         await RisingEdge(self.clk)
         dut.rst_ni.value = 1
         await RisingEdge(self.clk)
-
-    async def watchdog(self, limit):
-        for _ in range(limit):
-            await RisingEdge(self.clk)
-        raise AssertionError(f"cycle watchdog: test still running after {limit} cycles")
 
     async def watch_reset(self):
         """Flags any transfer on a unit port after the first cycle of reset."""
@@ -144,15 +140,7 @@ class MacBench:
             ("proj", dut.proj_valid, dut.proj_ready),
             ("score", dut.score_valid, dut.score_ready),
         )
-        in_reset = 0
-        while True:
-            await RisingEdge(self.clk)
-            in_reset = in_reset + 1 if not read_int(dut.rst_ni) else 0
-            if in_reset < 2:
-                continue
-            for name, valid, ready in streams:
-                if read_int(valid) and read_int(ready):
-                    self.error(f"cycle {self.proj.cycle()}: {name} transfer during reset")
+        await watch_reset_transfers(self.clk, dut.rst_ni, streams, self.error, self.proj.cycle)
 
     async def watch_active(self):
         while True:

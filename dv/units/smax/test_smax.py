@@ -6,7 +6,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
 
 import lns8
-from valid_ready import Sink, Source, Throttle, bytes_to_int, int_to_bytes, read_int
+from valid_ready import (Sink, Source, Throttle, bytes_to_int, cycle_watchdog, int_to_bytes, read_int,
+                         watch_reset_transfers)
 
 PERIOD_NS = 2
 IDLE_BOUND = 64  # cycles from an abort to idle
@@ -149,15 +150,10 @@ class SmaxBench:
         for unit in (self.score, self.value, self.ovec):
             cocotb.start_soon(unit.run())
         cocotb.start_soon(self.watch_reset())
-        cocotb.start_soon(self.watchdog(WATCHDOG))
+        cocotb.start_soon(cycle_watchdog(self.clk, WATCHDOG))
         await RisingEdge(self.clk)
         dut.rst_ni.value = 1
         await RisingEdge(self.clk)
-
-    async def watchdog(self, limit):
-        for _ in range(limit):
-            await RisingEdge(self.clk)
-        raise AssertionError(f"cycle watchdog: test still running after {limit} cycles")
 
     async def watch_reset(self):
         """Flags any transfer on a unit port after the first cycle of reset."""
@@ -167,15 +163,7 @@ class SmaxBench:
             ("value", dut.value_valid, dut.value_ready),
             ("ovec", dut.ovec_valid, dut.ovec_ready),
         )
-        in_reset = 0
-        while True:
-            await RisingEdge(self.clk)
-            in_reset = in_reset + 1 if not read_int(dut.rst_ni) else 0
-            if in_reset < 2:
-                continue
-            for name, valid, ready in streams:
-                if read_int(valid) and read_int(ready):
-                    self.error(f"cycle {self.ovec.cycle()}: {name} transfer during reset")
+        await watch_reset_transfers(self.clk, dut.rst_ni, streams, self.error, self.ovec.cycle)
 
     def throttle_all(self, stall, max_run=8):
         for unit in (self.score, self.value, self.ovec):
