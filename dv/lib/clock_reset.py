@@ -1,8 +1,12 @@
+import random
+
+import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 PERIOD_PS = 1876  # 533 MHz
+RESET_CYCLES = (1, 16)  # range of a drawn reset length
 
 
 class ClockReset:
@@ -15,6 +19,8 @@ class ClockReset:
         self.clock = None if own_clock else Clock(self.clk, PERIOD_PS, unit="ps")
         self.started = own_clock
         self.reset_listeners = []
+        # cocotb seeds each test from its module, its name and COCOTB_RANDOM_SEED
+        self.rng = random.Random(cocotb.RANDOM_SEED)
         self.rst_n.value = 0
 
     def start(self):
@@ -38,8 +44,16 @@ class ClockReset:
         if count > 0:
             await ClockCycles(self.clk, count)
 
-    async def reset(self, cycles=8):
-        """Drive rst_ni low for the given number of rising edges, then release it after an edge."""
+    def reset_length(self):
+        """A reset length drawn from the test's seed."""
+        cycles = self.rng.randint(*RESET_CYCLES)
+        self.dut._log.info("reset held for %d cycles", cycles)
+        return cycles
+
+    async def reset(self, cycles=None):
+        """Drive rst_ni low for the given number of rising edges (drawn when not given), then release it
+        after an edge."""
+        cycles = self.reset_length() if cycles is None else cycles
         self.start()
         await RisingEdge(self.clk)
         self.rst_n.value = 0

@@ -192,13 +192,17 @@ class TopEnv:
         self.log.info("flipped %s in weight line %d", positions, line)
 
     # RESET
-    async def reset_block(self, cycles=8):
-        """Reset in mid-traffic: check that no port takes a transfer while rst_ni is low."""
+    async def reset_block(self, cycles=None):
+        """Reset in mid-traffic: check that no port takes a transfer while rst_ni is low.
+
+        TVALID falls in the same cycle as rst_ni, because AXI4-Stream lets a source withdraw a beat
+        only in reset."""
         dut = self.dut
         clk = self.clock_reset.clk
-        self.source.flush()
+        cycles = self.clock_reset.reset_length() if cycles is None else cycles
         self.sink.stop()
         await RisingEdge(clk)
+        self.source.flush()
         self.clock_reset.rst_n.value = 0
         for listener in self.clock_reset.reset_listeners:
             listener()
