@@ -7,3 +7,4 @@ lntl_smax_chk.sv
 lntl_kvpage_chk.sv
 lntl_seq_chk.sv
 lntl_post_chk.sv
+lntl_attn_cov.sv
