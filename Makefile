@@ -8,16 +8,17 @@ MACRO_LIST := dv/sim/macros.f
 PYTEST := python3 -m pytest -q -p no:cacheprovider
 
 UNIT_BENCHES := mac smax kvpage
-TOP_MODULES := test_top test_top_accuracy test_top_errors test_top_recovery test_top_regs test_top_review test_top_review_deadline
+TOP_MODULES := test_top test_top_accuracy test_top_errors test_top_recovery test_top_regs test_top_review test_top_review_deadline test_top_cover
+# Under Verilator the top-level tests run on the block, with the clock driven from Python.
 TOP_BENCH := lntl_attn
 SIM_TOP_BENCH := lntl_attn_tb  # clock generated in the simulator, about twice as fast as from Python
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
 
-.PHONY: flow-home ci formal mutants lint lint-verilator lint-slang elab synth coverage test test-model test-units test-top \
-        $(addprefix test-unit-,$(UNIT_BENCHES)) $(addprefix test-top-,$(TOP_MODULES)) clean
+.PHONY: flow-home ci formal mutants lint lint-verilator lint-slang elab synth coverage coverage-runs test test-model \
+        test-units test-top $(addprefix test-unit-,$(UNIT_BENCHES)) $(addprefix test-top-,$(TOP_MODULES)) clean
 
-ci: lint test elab formal mutants
+ci: lint test elab formal mutants coverage
 
 # LINT
 lint: lint-verilator lint-slang
@@ -63,23 +64,37 @@ $(addprefix test-top-,$(TOP_MODULES)): test-top-%:
 	$(SIM_COCOTB) $(BUILD)/top-$* $(SIM_TOP_BENCH) $* $(ROOT)/dv/top dv/top/top.f
 
 # COVERAGE
-# Every bench runs even after a failure, so the report shows what was reached; the target then fails.
+# Every unit bench and top-level module runs as its own target under Verilator, the top-level ones
+# on one shared model. The runs go on past a failure (make -k), so that the report shows what was
+# reached, and the target then fails.
+COVERAGE_UNITS := $(addprefix coverage-unit-,$(UNIT_BENCHES))
+COVERAGE_TOPS := $(addprefix coverage-top-,$(TOP_MODULES))
+COVERAGE_TOP_MODEL = $(COVERAGE_DIR)/top-model
+.PHONY: $(COVERAGE_UNITS) $(COVERAGE_TOPS)
+COVERAGE_SOURCES := dv/coverage/public.vlt $(wildcard rtl/*.sv rtl/*.f dv/checkers/*.sv dv/checkers/*.f dv/sim/*.sv dv/sim/*.f dv/top/*.sv dv/top/*.f)
+
 coverage:
-	mkdir -p $(COVERAGE_DIR)
-	status=0; \
-	for unit in $(UNIT_BENCHES); do \
-	  $(COVERAGE_RUN) $(COVERAGE_DIR)/unit-$$unit tb_$$unit test_$$unit $(ROOT)/dv/units/$$unit \
-	    dv/units/$$unit/tb_$$unit.f || status=1; \
-	done; \
-	for module in $(TOP_MODULES); do \
-	  $(COVERAGE_RUN) $(COVERAGE_DIR)/top-$$module $(TOP_BENCH) $$module $(ROOT)/dv/top dv/top/top.f \
-	    $(COVERAGE_DIR)/top-model || status=1; \
-	done; \
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k coverage-runs || status=1; \
 	python3 dv/coverage/report.py --rtl $(RTL_LIST) --exclude dv/coverage/exclusions.txt \
-	  --out $(COVERAGE_DIR)/report \
-	  $(foreach u,$(UNIT_BENCHES),$(COVERAGE_DIR)/unit-$(u)/coverage.dat) \
-	  $(foreach m,$(TOP_MODULES),$(COVERAGE_DIR)/top-$(m)/coverage.dat) || status=1; \
+	  --points dv/coverage/points.txt --known dv/known_issues.txt --out $(COVERAGE_DIR)/report \
+	  --model $(COVERAGE_TOP_MODEL) \
+	  $(foreach u,$(UNIT_BENCHES),$(COVERAGE_DIR)/unit-$(u)) \
+	  $(foreach m,$(TOP_MODULES),$(COVERAGE_DIR)/top-$(m)) || status=1; \
+	echo "coverage: $$(( $$(date +%s) - start )) s wall time" | tee -a $(COVERAGE_DIR)/report/summary.txt; \
 	exit $$status
+
+coverage-runs: $(COVERAGE_UNITS) $(COVERAGE_TOPS)
+
+$(COVERAGE_UNITS): coverage-unit-%:
+	$(COVERAGE_RUN) build $(COVERAGE_DIR)/unit-$*/obj tb_$* dv/units/$*/tb_$*.f --public-flat-rw
+	$(COVERAGE_RUN) run $(COVERAGE_DIR)/unit-$*/obj $(COVERAGE_DIR)/unit-$* tb_$* test_$* $(ROOT)/dv/units/$*
+
+$(COVERAGE_TOP_MODEL)/Vtop: $(COVERAGE_SOURCES)
+	$(COVERAGE_RUN) build $(COVERAGE_TOP_MODEL) $(TOP_BENCH) dv/top/top.f $(ROOT)/dv/coverage/public.vlt
+
+$(COVERAGE_TOPS): coverage-top-%: $(COVERAGE_TOP_MODEL)/Vtop
+	$(COVERAGE_RUN) run $(COVERAGE_TOP_MODEL) $(COVERAGE_DIR)/top-$* $(TOP_BENCH) $* $(ROOT)/dv/top
 
 # FORMAL
 formal:

@@ -1,4 +1,5 @@
-"""Merges Verilator coverage files and reports line and branch coverage of every RTL file."""
+"""Merges the Verilator coverage of every run and reports line and branch coverage per RTL file and the
+test plan's cover points."""
 
 import argparse
 import json
@@ -9,6 +10,7 @@ import sys
 from pathlib import Path
 
 TARGET = 90.0
+COVER_SCOPE = "u_attn_cov"
 
 
 class CoverageError(Exception):
@@ -41,7 +43,7 @@ def exclusions(path, root):
     """Lines 'FILE LINE[-LINE] reason' or 'FILE function NAME reason', FILE from the repository root."""
     excluded = {}
     if not path.exists():
-        return excluded
+        raise CoverageError(f"no exclusion file {path}")
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
@@ -60,13 +62,48 @@ def exclusions(path, root):
     return excluded
 
 
+def plan_points(path):
+    """Cover points of the test plan: 'NAME description', NAME as below the cover module."""
+    points = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 1)
+        if len(parts) != 2:
+            raise CoverageError(f"{path.name}:{number}: needs a cover point and its description")
+        points.append((parts[0], parts[1]))
+    if not points:
+        raise CoverageError(f"no cover point in {path.name}")
+    return points
+
+
+def known_issues(path):
+    names = {}
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#"):
+            parts = line.split(None, 1)
+            names[parts[0]] = parts[1] if len(parts) > 1 else ""
+    return names
+
+
+def check_runs(runs):
+    """Status of every run: its status file, written by the run script, must say 0."""
+    failed = []
+    for run in runs:
+        status = run / "status"
+        if not status.exists():
+            failed.append(f"{run.name}: did not finish (no status file)")
+        elif status.read_text().strip() != "0":
+            failed.append(f"{run.name}: failed with status {status.read_text().strip()}")
+    return failed
+
+
 def merge(data_files, out):
     merged = out / "merged.dat"
     info = out / "merged.info"
     annotated = out / "annotated"
-    missing = [str(f) for f in data_files if not f.exists()]
-    if missing:
-        raise CoverageError("missing coverage data: " + ", ".join(missing))
     commands = [
         ["verilator_coverage", "--write", str(merged)] + [str(f) for f in data_files],
         ["verilator_coverage", "--write-info", str(info), str(merged)],
@@ -76,7 +113,7 @@ def merge(data_files, out):
         result = subprocess.run(command, capture_output=True, text=True)
         if result.returncode != 0:
             raise CoverageError(f"{' '.join(command[:2])} failed: {result.stderr.strip()}")
-    return info
+    return merged, info
 
 
 def parse_info(info):
@@ -100,6 +137,28 @@ def parse_info(info):
     return files
 
 
+def user_points(merged):
+    """Hit counts of the cover points below the cover module, by name below it."""
+    counts = {}
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    for raw in merged.read_text(errors="replace").splitlines():
+        if not raw.startswith("C "):
+            continue
+        found = pattern.match(raw)
+        if not found:
+            raise CoverageError(f"unparsed line in {merged.name}: {raw[:120]}")
+        fields = dict(item.split("\x02", 1) for item in found.group(1).split("\x01") if "\x02" in item)
+        if fields.get("t") != "user":
+            continue
+        hierarchy = fields.get("h", "")
+        if f".{COVER_SCOPE}." not in hierarchy:
+            continue
+        name = hierarchy.split(f".{COVER_SCOPE}.", 1)[1]
+        name = name.replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
+        counts[name] = counts.get(name, 0) + int(found.group(2))
+    return counts
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -108,14 +167,28 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--rtl", type=Path, required=True, help="RTL file list")
     parser.add_argument("--exclude", type=Path, required=True)
+    parser.add_argument("--points", type=Path, required=True, help="cover points of the test plan")
+    parser.add_argument("--known", type=Path, required=True, help="known issues")
     parser.add_argument("--out", type=Path, required=True)
-    parser.add_argument("data", type=Path, nargs="+")
+    parser.add_argument("--model", type=Path, action="append", default=[], help="shared model folder")
+    parser.add_argument("runs", type=Path, nargs="+", help="run folders")
     args = parser.parse_args()
     root = Path(__file__).resolve().parents[2]
     args.out.mkdir(parents=True, exist_ok=True)
+    problems = check_runs(args.runs)
+    data_files = [run / "coverage.dat" for run in args.runs]
+    missing = [str(f) for f in data_files if not f.exists() or f.stat().st_size == 0]
+    problems += [f"no coverage data {f}" for f in missing]
     try:
         excluded = exclusions(args.exclude, root)
-        data = parse_info(merge(args.data, args.out))
+        points = plan_points(args.points)
+        known = known_issues(args.known)
+        present = [f for f in data_files if str(f) not in missing]
+        if not present:
+            raise CoverageError("no coverage data at all")
+        merged, info = merge(present, args.out)
+        data = parse_info(info)
+        hits = user_points(merged)
         rows = []
         for path, has_module in rtl_files(args.rtl):
             if path not in data:
@@ -137,12 +210,15 @@ def main():
                 "points": True,
             })
     except CoverageError as error:
+        for problem in problems:
+            print(f"FAIL: {problem}")
         print(f"FAIL: {error}")
         return 1
 
     total = {key: sum(r[key] for r in rows) for key in ("lines", "lines_hit", "branches", "branches_hit")}
     line_total = percent(total["lines_hit"], total["lines"])
     branch_total = percent(total["branches_hit"], total["branches"])
+
     def shown(hit, total):
         return f"{percent(hit, total):7.1f}" if total else f"{'-':>7}"
 
@@ -151,21 +227,62 @@ def main():
                 f"{branches_hit:>6} {branches:>6} {shown(branches_hit, branches)}")
 
     text = [f"{'file':<24} {'lines':>6} {'of':>6} {'line %':>7} {'branch':>6} {'of':>6} {'branch %':>7}"]
+    low = []
     for r in rows:
+        name = Path(r["file"]).name
         if r["points"]:
-            text.append(row(Path(r["file"]).name, r["lines_hit"], r["lines"], r["branches_hit"], r["branches"]))
+            text.append(row(name, r["lines_hit"], r["lines"], r["branches_hit"], r["branches"]))
+            for kind in ("lines", "branches"):
+                if r[kind] and percent(r[f"{kind}_hit"], r[kind]) < TARGET:
+                    low.append(f"{name} {kind} {percent(r[f'{kind}_hit'], r[kind]):.1f}%")
         else:
-            text.append(f"{Path(r['file']).name:<24} no line or branch point")
+            text.append(f"{name:<24} no line or branch point")
     text.append(row("total", total["lines_hit"], total["lines"], total["branches_hit"], total["branches"]))
-    verdict = "PASS" if line_total >= TARGET and branch_total >= TARGET else "FAIL"
-    text.append(f"{verdict}: line {line_total:.1f}%, branch {branch_total:.1f}%, target {TARGET:.0f}% each")
     text.append("")
-    for data_file in args.data:
-        timing = data_file.parent / "time.txt"
-        text.append(timing.read_text().strip() if timing.exists() else f"{data_file.parent.name}: no run time recorded")
+    text.append("files under the target: " + (", ".join(low) if low else "none"))
+
+    # COVER POINTS
+    text.append("")
+    text.append(f"{'cover point':<34} {'hits':>8}  result")
+    missed = []
+    point_rows = []
+    for name, description in points:
+        if name not in hits:
+            result = "not in the coverage data"
+            problems.append(f"cover point {name} is not in the coverage data")
+        elif hits[name] > 0:
+            result = "hit"
+        elif f"cover.{name}" in known:
+            result = "missed (known issue)"
+        else:
+            result = "missed"
+            missed.append(name)
+        point_rows.append({"name": name, "description": description, "hits": hits.get(name), "result": result})
+        shown_hits = "-" if name not in hits else str(hits[name])
+        text.append(f"{name:<34} {shown_hits:>8}  {result}  ({description})")
+    stray = sorted(set(hits) - {name for name, _ in points})
+    if stray:
+        problems.append("cover points in the model but not in the plan list: " + ", ".join(stray))
+
+    # VERDICT
+    text.append("")
+    for problem in problems:
+        text.append(f"FAIL: {problem}")
+    for name in missed:
+        text.append(f"FAIL: cover point {name} missed and not a known issue")
+    figures_ok = line_total >= TARGET and branch_total >= TARGET
+    verdict = "PASS" if figures_ok and not problems and not missed else "FAIL"
+    text.append(f"{verdict}: line {line_total:.1f}%, branch {branch_total:.1f}%, target {TARGET:.0f}% each, "
+                f"{sum(1 for p in point_rows if p['result'] == 'hit')} of {len(point_rows)} cover points hit")
+    text.append("")
+    for folder in args.model + args.runs:
+        for timing in (folder / "time.txt", folder / "obj" / "time.txt"):
+            if timing.exists():
+                text.append(timing.read_text().strip())
     (args.out / "summary.txt").write_text("\n".join(text) + "\n")
     (args.out / "summary.json").write_text(
-        json.dumps({"files": rows, "total": total, "line_percent": line_total, "branch_percent": branch_total}, indent=2)
+        json.dumps({"files": rows, "total": total, "line_percent": line_total, "branch_percent": branch_total,
+                    "points": point_rows, "problems": problems}, indent=2)
         + "\n"
     )
     print("\n".join(text))
