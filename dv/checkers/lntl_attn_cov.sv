@@ -88,10 +88,55 @@ module lntl_attn_cov
 
   assign inc = inc_ingress | inc_seq | inc_kv | inc_wmem;
 
-  for (genvar kind = 0; kind < Events; kind++) begin : g_kind
-    c_event :
-    cover property (@(posedge clk_i) disable iff (!checks_on) inc[kind]);
-  end
+  // All instances of a cover in a generate loop share one counter in the coverage tool, so each
+  // point is written out.
+  c_event_kv_ce :
+  cover property (@(posedge clk_i) disable iff (!checks_on) inc[EvKvCe]);
+
+  c_event_kv_ue :
+  cover property (@(posedge clk_i) disable iff (!checks_on) inc[EvKvUe]);
+
+  c_event_kv_retire :
+  cover property (@(posedge clk_i) disable iff (!checks_on) inc[EvKvRetire]);
+
+  c_event_kv_wb_drop :
+  cover property (@(posedge clk_i) disable iff (!checks_on) inc[EvKvWbDrop]);
+
+  c_event_w_ce :
+  cover property (@(posedge clk_i) disable iff (!checks_on) inc[EvWCe]);
+
+  c_event_w_ue :
+  cover property (@(posedge clk_i) disable iff (!checks_on) inc[EvWUe]);
+
+  c_event_w_scrub_ue :
+  cover property (@(posedge clk_i) disable iff (!checks_on) inc[EvWScrubUe]);
+
+  c_event_w_wb_drop :
+  cover property (@(posedge clk_i) disable iff (!checks_on) inc[EvWWbDrop]);
+
+  c_event_crc_fail :
+  cover property (@(posedge clk_i) disable iff (!checks_on) inc[EvCrcFail]);
+
+  c_event_axi_err :
+  cover property (@(posedge clk_i) disable iff (!checks_on) inc[EvAxiErr]);
+
+  c_event_stray_r :
+  cover property (@(posedge clk_i) disable iff (!checks_on) inc[EvStrayR]);
+
+  c_event_deadline :
+  cover property (@(posedge clk_i) disable iff (!checks_on) inc[EvDeadline]);
+
+  c_event_seq_gap :
+  cover property (@(posedge clk_i) disable iff (!checks_on) inc[EvSeqGap]);
+
+  c_event_seq_flush :
+  cover property (@(posedge clk_i) disable iff (!checks_on) inc[EvSeqFlush]);
+
+  c_event_seq_back :
+  cover property (@(posedge clk_i) disable iff (!checks_on) inc[EvSeqBack]);
+
+  c_event_frame_bad :
+  cover property (@(posedge clk_i) disable iff (!checks_on) inc[EvFrameBad]);
 
   // ERROR KINDS BY LAYER
   // KV and deadline records carry their layer. A weight line gives its layer by its place in the
@@ -107,31 +152,101 @@ module lntl_attn_cov
       wgt_line < wgt_line_t'(LayerBase + Layers * LayerLines);
   assign wgt_layer = 2'((wgt_line - wgt_line_t'(LayerBase)) / wgt_line_t'(LayerLines));
 
-  for (genvar l = 0; l < Layers; l++) begin : g_layer
-    c_kv_ce :
-    cover property (@(posedge clk_i) disable iff (!checks_on)
-        kv_record && kv_log_rec.kind == EvKvCe && kv_log_rec.layer == 2'(l));
+  c_kv_ce_0 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      kv_record && kv_log_rec.kind == EvKvCe && kv_log_rec.layer == 2'd0);
 
-    c_kv_ue :
-    cover property (@(posedge clk_i) disable iff (!checks_on)
-        kv_record && kv_log_rec.kind == EvKvUe && kv_log_rec.layer == 2'(l));
+  c_kv_ce_1 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      kv_record && kv_log_rec.kind == EvKvCe && kv_log_rec.layer == 2'd1);
 
-    c_kv_retire :
-    cover property (@(posedge clk_i) disable iff (!checks_on)
-        kv_record && kv_log_rec.kind == EvKvRetire && kv_log_rec.layer == 2'(l));
+  c_kv_ce_2 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      kv_record && kv_log_rec.kind == EvKvCe && kv_log_rec.layer == 2'd2);
 
-    c_weight_ce :
-    cover property (@(posedge clk_i) disable iff (!checks_on)
-        wgt_ce && wgt_in_layers && wgt_layer == 2'(l));
+  c_kv_ce_3 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      kv_record && kv_log_rec.kind == EvKvCe && kv_log_rec.layer == 2'd3);
 
-    c_weight_ue :
-    cover property (@(posedge clk_i) disable iff (!checks_on)
-        wgt_ue && wgt_in_layers && wgt_layer == 2'(l));
+  c_kv_ue_0 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      kv_record && kv_log_rec.kind == EvKvUe && kv_log_rec.layer == 2'd0);
 
-    c_deadline :
-    cover property (@(posedge clk_i) disable iff (!checks_on)
-        seq_record && seq_log_rec.kind == EvDeadline && seq_log_rec.layer == 2'(l));
-  end
+  c_kv_ue_1 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      kv_record && kv_log_rec.kind == EvKvUe && kv_log_rec.layer == 2'd1);
+
+  c_kv_ue_2 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      kv_record && kv_log_rec.kind == EvKvUe && kv_log_rec.layer == 2'd2);
+
+  c_kv_ue_3 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      kv_record && kv_log_rec.kind == EvKvUe && kv_log_rec.layer == 2'd3);
+
+  c_kv_retire_0 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      kv_record && kv_log_rec.kind == EvKvRetire && kv_log_rec.layer == 2'd0);
+
+  c_kv_retire_1 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      kv_record && kv_log_rec.kind == EvKvRetire && kv_log_rec.layer == 2'd1);
+
+  c_kv_retire_2 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      kv_record && kv_log_rec.kind == EvKvRetire && kv_log_rec.layer == 2'd2);
+
+  c_kv_retire_3 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      kv_record && kv_log_rec.kind == EvKvRetire && kv_log_rec.layer == 2'd3);
+
+  c_weight_ce_0 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      wgt_ce && wgt_in_layers && wgt_layer == 2'd0);
+
+  c_weight_ce_1 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      wgt_ce && wgt_in_layers && wgt_layer == 2'd1);
+
+  c_weight_ce_2 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      wgt_ce && wgt_in_layers && wgt_layer == 2'd2);
+
+  c_weight_ce_3 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      wgt_ce && wgt_in_layers && wgt_layer == 2'd3);
+
+  c_weight_ue_0 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      wgt_ue && wgt_in_layers && wgt_layer == 2'd0);
+
+  c_weight_ue_1 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      wgt_ue && wgt_in_layers && wgt_layer == 2'd1);
+
+  c_weight_ue_2 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      wgt_ue && wgt_in_layers && wgt_layer == 2'd2);
+
+  c_weight_ue_3 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      wgt_ue && wgt_in_layers && wgt_layer == 2'd3);
+
+  c_deadline_0 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      seq_record && seq_log_rec.kind == EvDeadline && seq_log_rec.layer == 2'd0);
+
+  c_deadline_1 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      seq_record && seq_log_rec.kind == EvDeadline && seq_log_rec.layer == 2'd1);
+
+  c_deadline_2 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      seq_record && seq_log_rec.kind == EvDeadline && seq_log_rec.layer == 2'd2);
+
+  c_deadline_3 :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      seq_record && seq_log_rec.kind == EvDeadline && seq_log_rec.layer == 2'd3);
 
   // SEQUENCE GAPS
   logic gap_seen;
