@@ -132,3 +132,23 @@ async def weight_errors_by_layer(dut):
         seq += 1
     await expect_counters(env, ["EvWCe", "EvWUe", "EvWWbDrop"])
     env.check()
+
+
+# MASK BACKPRESSURE
+@cocotb.test()
+async def mask_backpressure(dut):
+    """Mask TREADY held low until both mask slots are full, then two feature frames taken into the
+    intake buffers across the frame boundary, then the hold released."""
+    frames = iter(stimulus.features("tones_b"))
+    env = await start_env(dut, bound_cycles=LOAD_CYCLES + 12 * FRAME_CYCLES)
+    await env.load(stimulus.weights_image("b"), expect_ok=True)
+    env.sink.hold(3 * FRAME_CYCLES)
+    seqs = [0x6800 + k for k in range(4)]
+    for seq in seqs[:2]:
+        env.send_frame(seq, next(frames))
+    await env.cycles(2 * FRAME_CYCLES + 2000)
+    assert env.board.masks_seen == 0, "a mask left while TREADY was held low"
+    for seq in seqs[2:]:
+        env.send_frame(seq, next(frames))
+    await env.wait_frame_quiet()
+    env.check()
