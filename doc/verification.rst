@@ -72,6 +72,11 @@ Test plan
        before its begin, the deadline swept over a whole frame
      - ``make test-top-test_top_review``,
        ``make test-top-test_top_review_deadline``
+   * - cover points
+     - retirements with and without a spare and an empty pool, a KV
+       write-back queue overflow, gaps of 1 and 32,767 and a backward step,
+       correctable and uncorrectable weight words in every layer
+     - ``make test-top-test_top_cover``
 
 Formal
 ------
@@ -100,11 +105,83 @@ a survivor.
 Coverage
 --------
 
-``make coverage`` runs the same cocotb tests under Verilator with line and
-branch coverage and merges them per RTL file (target 90% of lines and of
-branches). No complete run exists yet. A partial merge of the unit benches,
-``test_top``, ``test_top_review``, ``test_top_review_deadline`` and three
-intake tests, on RTL from the middle of a working day rather than one commit,
-reached 96.1% of lines (2,394 of 2,490) and 95.3% of branches (1,019 of
-1,069). No exclusion was needed beyond three elaboration-time functions listed
-in ``dv/coverage/exclusions.txt``.
+The simulator counts no line or branch coverage, so ``make coverage`` runs the
+same cocotb tests under Verilator: the three unit benches and every module of
+``TOP_MODULES`` in the Makefile. Each bench and each module is a make target
+of its own, so ``make -j`` runs them side by side. The top-level modules share
+one Verilator model, which is built once. Then the coverage files are merged
+and the report is written to ``build/coverage/report/summary.txt``, with
+annotated sources beside it.
+
+Every run starts from random initial state, in which every register and
+memory has its own random value (Verilator's seed differs per module), holds
+reset for a random number of cycles (1 to 16, drawn from the test's seed), and
+has every bound assertion on. A failing assertion stops the run.
+
+The top-level modules run on the block itself, with the clock driven from
+cocotb, rather than on the testbench shell. Verilator applies an edge of a
+clock generated in the shell before any value callback runs, so a driver that
+reads a registered output right after the rising edge (PREADY in the APB
+driver) reads the value after that edge and ends its transfer a cycle late.
+
+The target fails when any of these holds:
+
+- a run fails, does not finish, or writes no coverage file,
+- lines or branches of the shipped RTL (``rtl/lntl_attn.f``), counted over the
+  whole design, are below 90%,
+- a cover point of the plan is missed and is not a known issue.
+
+Lines left out of the figures are listed with their reason in
+``dv/coverage/exclusions.txt``. Only code that cannot be reached in the
+product may be excluded.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are SVA covers in ``dv/checkers/lntl_attn_cov.sv``, which is
+bound into the top level. ``dv/coverage/points.txt`` lists them by name, and
+the report marks each as hit or missed. A missed point that is a known issue
+is listed in ``dv/known_issues.txt`` as ``cover.NAME``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover points
+     - Condition
+   * - ``g_kind[0..15].c_event``
+     - every event kind of the error table is counted once at least
+   * - ``g_layer[0..3].c_kv_ce``, ``c_kv_ue``, ``c_kv_retire``
+     - a KV record of that kind with that layer
+   * - ``g_layer[0..3].c_weight_ce``, ``c_weight_ue``
+     - a corrected or uncorrectable word in a weight line of that layer
+   * - ``g_layer[0..3].c_deadline``
+     - a deadline record with that layer
+   * - ``c_gap_1``, ``c_gap_112``, ``c_gap_127``, ``c_gap_128``,
+       ``c_gap_32767``, ``c_gap_backward``
+     - a frame start with that gap, or with a backward step
+   * - ``c_retire_with_spare``, ``c_retire_without_spare``
+     - a bad page in a table is retired after the frame with a free page for
+       its copy, or with none
+   * - ``c_pool_empty``
+     - the pool is empty when a layer allocates its write page
+   * - ``c_rotated_page_commit``, ``c_rotated_page_abort``
+     - the read copy, written as the write page of the previous frame, is bad
+       at the commit, or at the skip of an aborted frame
+   * - ``c_deadline_last_ffn``
+     - the deadline expires in the last layer between its g2 load and its W2
+       residual
+   * - ``c_reset_in_reload``
+     - reset asserted while a load runs that followed a good load
+   * - ``c_mask_backpressure``
+     - both mask slots full and mask TREADY low while a feature frame ends
+   * - ``c_apb_after_reset``
+     - PSEL high in the first cycle after reset
+
+The error kinds of the error table that belong to a layer (KV words, weight
+words in a stream and deadline expiry) are covered per layer. The others
+(loads, the scrubber, stray R beats and the sequence and framing events) have
+one point each. ``dv/top/test_top_cover.py`` holds the tests that reach the
+points that no other test reaches: a full pool with eight retirements into
+spares and one without, a write-back queue overflow, gaps of 1 and 32,767 and
+a backward step, and weight errors in every layer.
