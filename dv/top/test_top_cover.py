@@ -152,3 +152,27 @@ async def mask_backpressure(dut):
         env.send_frame(seq, next(frames))
     await env.wait_frame_quiet()
     env.check()
+
+
+# RESET DURING A RELOAD
+@cocotb.test()
+async def reset_in_reload(dut):
+    """A reset while a reload of good weights runs: the engine comes back in bypass with invalid weights,
+    and a further load brings the network back."""
+    frames = iter(stimulus.features("tones_a"))
+    image = stimulus.weights_image("a")
+    env = await start_env(dut, bound_cycles=3 * LOAD_CYCLES + 10 * FRAME_CYCLES)
+    await env.load(image, expect_ok=True)
+    seqs = [0x6A00, 0x6A01]
+    await send(env, [next(frames) for _ in seqs], seqs)
+    await env.start_load(image)
+    await env.cycles(4000)
+    assert await env.status() & env.field("STATUS", "LOAD_BUSY"), "the reload was not running at the reset"
+    await env.reset_block()
+    seqs = [0x6A02, 0x6A03]
+    await send(env, [next(frames) for _ in seqs], seqs)
+    assert all(mask.fallback for mask, _ in env.board.history[-2:]), "a frame after the reset ran the network"
+    await env.load(image, expect_ok=True)
+    seqs = [0x6A04, 0x6A05, 0x6A06]
+    await send(env, [next(frames) for _ in seqs], seqs)
+    env.check()
