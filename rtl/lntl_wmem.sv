@@ -45,7 +45,9 @@ module lntl_wmem
   logic load_busy;
   logic load_done;
   logic load_ok;
+  logic image_valid;  // last load completed with a matching CRC
   logic weights_valid;
+  logic word_lost_q;  // uncorrectable word found since that load
   logic [31:0] crc_value;
   logic load_write;
   wgt_line_t load_line;
@@ -65,7 +67,7 @@ module lntl_wmem
       .busy_o         (load_busy),
       .done_o         (load_done),
       .ok_o           (load_ok),
-      .weights_valid_o(weights_valid),
+      .weights_valid_o(image_valid),
       .crc_value_o    (crc_value),
       .m_axi_arid     (m_axi_arid),
       .m_axi_araddr   (m_axi_araddr),
@@ -92,6 +94,7 @@ module lntl_wmem
       .stray_o        (stray)
   );
 
+  assign weights_valid = image_valid && !word_lost_q;
   assign ctl.weights_valid = weights_valid;
   assign ctl.load_done = load_done;
   assign ctl.load_ok = load_ok;
@@ -332,6 +335,8 @@ module lntl_wmem
   logic [1:0] first_uncorrectable;
   logic stream_ce;
   logic stream_ue;
+  logic stream_ue_report;
+  logic maint_ue;
   logic scrub_ce;
   logic scrub_ue;
 
@@ -352,10 +357,28 @@ module lntl_wmem
   assign any_uncorrectable = |decoded_uncorrectable;
   assign stream_ce = stream_take && any_corrected;
   assign stream_ue = stream_take && any_uncorrectable;
+  assign maint_ue = maint_resp && any_uncorrectable;
 
   // A write-back re-read does not count its corrected word, because the stream already did.
   assign scrub_ce = maint_resp && scrub_op && any_corrected;
-  assign scrub_ue = maint_resp && any_uncorrectable;
+
+  // UNCORRECTABLE WORD
+  // The first uncorrectable word after a good load clears WEIGHTS_VALID, which also stops the
+  // scrubber. Words found later in the same image are not reported, so the host sees one record
+  // and one interrupt. The stream pulse to the sequencer is kept, because a network frame that
+  // reads a bad word must still be aborted.
+  assign stream_ue_report = stream_ue && weights_valid;
+  assign scrub_ue = maint_ue && weights_valid;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      word_lost_q <= 1'b0;
+    end else if (ctl.load_start) begin
+      word_lost_q <= 1'b0;
+    end else if (stream_ue || maint_ue) begin
+      word_lost_q <= 1'b1;
+    end
+  end
 
   // A line with an uncorrectable word is not queued, because its re-read would fail too.
   assign wb_push = stream_ce && !any_uncorrectable && !load_busy && !ctl.load_start;
@@ -368,7 +391,7 @@ module lntl_wmem
   always_comb begin
     inc = '0;
     inc[EvWCe] = stream_ce || scrub_ce;
-    inc[EvWUe] = stream_ue;
+    inc[EvWUe] = stream_ue_report;
     inc[EvWScrubUe] = scrub_ue;
     inc[EvWWbDrop] = wb_drop;
     inc[EvCrcFail] = crc_fail;
@@ -386,7 +409,7 @@ module lntl_wmem
         word: first_uncorrectable,
         seq: regs.frame_seq
     };
-    if (stream_ue) begin
+    if (stream_ue_report) begin
       record.kind = EvWUe;
     end else if (scrub_ue) begin
       record.kind = EvWScrubUe;
@@ -417,7 +440,7 @@ module lntl_wmem
   logic [2:0] record_count;
   logic record_lost;
 
-  assign record_count = 3'(stream_ue || scrub_ue) + 3'(axi_error) + 3'(crc_fail) + 3'(wb_drop) +
+  assign record_count = 3'(stream_ue_report || scrub_ue) + 3'(axi_error) + 3'(crc_fail) + 3'(wb_drop) +
       3'(stream_ce || scrub_ce) + 3'(stray);
   assign record_lost = (record_count > 3'd1) ||
       (new_record && events.log_valid && !events.log_ready);

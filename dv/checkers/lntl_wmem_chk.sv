@@ -34,6 +34,9 @@ module lntl_wmem_chk
     input logic   abort,
     input logic   idle,
     input logic   weights_valid,
+    input logic   image_valid,
+    input logic   ue_found,
+    input logic   ue_report,
 
     // EVENTS
     input logic     log_valid,
@@ -162,9 +165,20 @@ module lntl_wmem_chk
   a_cmd_stable :
   assert property (@(posedge clk_i) disable iff (!checks_on) cmd_held && !abort |-> cmd_valid && cmd == cmd_before);
 
+  // A frame that was dispatched with valid weights keeps streaming after an uncorrectable word
+  // clears them, so the stream is checked against the loaded image.
   a_no_stream_without_weights :
   assert property (@(posedge clk_i) disable iff (!checks_on)
-      stream_read || wgt_valid || gain_valid |-> weights_valid);
+      stream_read || wgt_valid || gain_valid |-> image_valid);
+
+  a_weights_valid_needs_image :
+  assert property (@(posedge clk_i) disable iff (!checks_on) weights_valid |-> image_valid);
+
+  a_ue_clears_weights_valid :
+  assert property (@(posedge clk_i) disable iff (!checks_on) ue_found |=> !weights_valid);
+
+  a_ue_reported_while_valid :
+  assert property (@(posedge clk_i) disable iff (!checks_on) ue_report |-> weights_valid);
 
   a_idle_after_abort :
   assert property (@(posedge clk_i) disable iff (!checks_on) abort |=> idle);
@@ -265,6 +279,9 @@ bind lntl_wmem lntl_wmem_chk u_wmem_chk (
     .abort         (abort.abort),
     .idle          (abort.idle),
     .weights_valid (ctl.weights_valid),
+    .image_valid   (image_valid),
+    .ue_found      (stream_ue || maint_ue),
+    .ue_report     (stream_ue_report || scrub_ue),
     .log_valid     (events.log_valid),
     .log_ready     (events.log_ready),
     .log_rec       (events.log_rec),
