@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had not written it
 and who read only the requirements and the plan. They worked concrete cases
 through it and reported faults they could show. A second reading of the plan
-added four cases (S1 to S4). A reading of the RTL against the specification
-added two more (D1 and D2), which changed the specification. Every row names
+added four cases (S1 to S4). Readings of the RTL against the specification
+added four more (D1 to D4), which changed the specification. Every row names
 the test that covers it. The
 status of each test is in the known-issues list of the README.
 
@@ -152,8 +152,11 @@ status of each test is in the known-issues list of the README.
        frame after a good reload was a fallback frame.
      - medium
      - An uncorrectable word that the scrubber reports while a load runs is
-       dropped.
-     - ``test_top_review.scrub_error_meets_load``
+       dropped. The load start also drops a request raised in its own cycle
+       and discards a scrubber read in flight.
+     - ``test_top_review.scrub_error_meets_load`` (LOAD write swept across
+       the scrubber's read, the same-cycle request and the read in flight
+       logged and required)
    * - D2
      - A deadline that expired while the cache was still busy with the
        previous frame's write-backs aborted the frame before its begin was
@@ -163,4 +166,25 @@ status of each test is in the known-issues list of the README.
      - After the drain the sequencer issues the begin that was not taken, then
        the skip, so every dispatched frame is a cache frame with its flush
        applied.
-     - ``test_top_review.flush_on_aborted_frame``
+     - ``test_top_review.flush_on_aborted_frame``;
+       ``test_top_review.flush_abort_sweep`` (the abort in every cycle from
+       six before the begin is taken to two after its last page operation)
+   * - D3
+     - An uncorrectable weight word stayed in the RAM until the next load, and
+       the scrubber reported it again on every pass, so the counter, the log
+       and the interrupt repeated without end while the host reloaded.
+     - medium
+     - The first uncorrectable word after a good load clears WEIGHTS_VALID,
+       which stops the scrubber, and no further one is reported until a load
+       with a matching CRC. The scrubber then starts again at line 0.
+     - ``test_top_review.weight_ue_reported_once``
+   * - D4
+     - A weight command with more corrected lines than the four-entry
+       write-back queue drops the extra write-backs (W_WB_DROP), so those
+       lines keep their single-bit error in the RAM.
+     - low
+     - No change to the RAM path. The scrubber corrects and writes back each
+       such line when it next reaches it, and every stream read corrects and
+       queues it again until then. The weight-store notes state this.
+     - reasoning on ``lntl_wmem_scrub`` only; no test fills the queue at the
+       top level yet

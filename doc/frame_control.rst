@@ -164,11 +164,13 @@ Bypass and fade-in
 Bypass is set by reset, a load start, a failed load and an abort. An
 uncorrectable word reported by the scrubber, or by the weight stream outside
 a network frame, sets a pending request that enters bypass at the next
-dispatch. A word reported while a load runs comes from the image being
-replaced and is dropped. A load that completes with ``load_ok`` clears
-bypass. A load request waits until no
+dispatch. The same word clears ``weights_valid`` in the weight store, so no
+network frame is dispatched until a good load in any case. A word reported
+while a load runs comes from the image being replaced and is dropped. A load
+that completes with ``load_ok`` clears bypass. A load request waits until no
 frame is in flight, and a request while a load is pending or running is
-ignored. The load start clears a pending scrubber bypass.
+ignored. The load start clears a pending scrubber bypass, and it takes
+precedence over a request that arrives in its own cycle.
 
 Codes are per band, -8 to 0. A fallback frame outputs ``bypass_step`` of the
 last output code. The sequencer counts network frames since the engine last

@@ -286,6 +286,31 @@ mask, and the engine enters bypass at that point. The loader reads the
 While no load runs, RREADY is held high. R beats that arrive then are dropped
 and counted in STRAY_R.
 
+Weight errors
+~~~~~~~~~~~~~
+
+A corrected weight word is counted in W_CE and its line is queued for
+write-back. When the queue (four lines) is full the write-back is dropped and
+counted in W_WB_DROP. The line then keeps its single-bit error until the
+scrubber reaches it, which counts W_CE again and writes it back, and every
+frame that reads the line before that counts W_CE and queues it again.
+
+An uncorrectable weight word clears WEIGHTS_VALID wherever it is found: by the
+weight stream during a frame, by a scrubber read, or by the re-read of a
+write-back. It is reported once, with one W_UE (weight stream) or W_SCRUB_UE
+(scrubber or re-read) count, one log record and one ERROR interrupt.
+
+- The scrubber walks only while WEIGHTS_VALID and SCRUB_EN are set, so it
+  stops after the failing line.
+- While WEIGHTS_VALID is clear no uncorrectable weight word is counted or
+  logged, whether the same word is read again or another one is found.
+- A word found by the weight stream aborts its frame. A word found by the
+  scrubber or a re-read puts the engine in bypass from the next frame. A frame
+  that was dispatched before a scrubber report and then streams an
+  uncorrectable line is aborted as well, with no further record.
+- Only a load with a matching CRC sets WEIGHTS_VALID again. The scrubber then
+  starts its next pass at line 0 while SCRUB_EN is set.
+
 Registers
 ---------
 
@@ -458,7 +483,8 @@ STATUS
      - Meaning
    * - 0
      - WEIGHTS_VALID
-     - the last load completed with a matching CRC and no read error
+     - the last load completed with a matching CRC and no read error, and no
+       uncorrectable weight word was found since
    * - 1
      - LOAD_BUSY
      - a load runs
@@ -747,6 +773,11 @@ Requests that meet
        from the next frame
    * - SCRUB_INTERVAL or SCRUB_EN write while the scrubber runs
      - the scrubber reads both registers every cycle
+   * - an uncorrectable weight word reported in the cycle of a load start
+     - it is counted and logged, and the load start drops the bypass request
+       it raises, so the first frame after a good load runs the network
+   * - a scrubber read in flight at a load start
+     - the read is discarded, and an uncorrectable word in it is not reported
    * - reset while a load runs
      - The load is abandoned and the weights are invalid. Late R beats are
        stray beats.

@@ -254,9 +254,10 @@ Errors and bypass
      - the (head, slot) is masked for the rest of the frame, the page is
        retired and remapped at frame end, and the slot leaves the window
    * - uncorrectable weight word in a frame
-     - abort, fallback mask, bypass
-   * - uncorrectable weight word found by the scrubber
-     - bypass from the next frame
+     - abort, fallback mask, bypass, weights invalid
+   * - uncorrectable weight word found by the scrubber or a write-back
+       re-read
+     - bypass from the next frame, weights invalid
    * - CRC mismatch or AXI read error on load
      - load fails, weights stay invalid, bypass
    * - deadline expiry
@@ -284,6 +285,24 @@ KV words
   no free page the bad page is dropped and its slots leave the window.
 - An uncorrectable word therefore costs its slot for the rest of the window,
   and four spares keep the full window after up to four retirements.
+
+Weight words
+~~~~~~~~~~~~
+
+- A corrected weight word is used corrected, counted, and its line is queued
+  for write-back in a four-entry queue. A write-back that finds the queue full
+  is dropped and counted. The scrubber corrects that line when it next reaches
+  it, and until then every frame that reads the line corrects it again.
+- An uncorrectable weight word clears WEIGHTS_VALID wherever it is found: by
+  the weight stream during a frame, by a scrubber read, or by a write-back
+  re-read. The scrubber walks only while the weights are valid, so it stops
+  there.
+- The word is reported once: one W_UE or W_SCRUB_UE count, one log record and
+  one ERROR interrupt. No uncorrectable weight word is reported while the
+  weights are invalid. A frame that streams an uncorrectable word is still
+  aborted, even when the word was already reported.
+- Only a load whose CRC matches sets WEIGHTS_VALID again, and the scrubber then
+  starts its next pass at line 0 while SCRUB_EN is set.
 
 Bypass
 ~~~~~~
@@ -317,8 +336,9 @@ Watchdog and abort
   still be busy with the previous frame's write-backs), the sequencer issues
   that begin after the drain and then the skip. Every dispatched frame thus
   ages the pages and applies its flush.
-- An uncorrectable word that the scrubber reports while a load runs is
-  dropped, because the load replaces the line and ends the bypass anyway.
+- A load start drops every scrubber bypass request that is pending or reaches
+  the sequencer in the cycle of the load start, and discards a scrubber read in
+  flight. The load replaces the line and ends the bypass anyway.
 
 Reset
 -----

@@ -78,7 +78,8 @@ Errors in the stream
   ``EvWCe`` and queued for write-back.
 - A line with an uncorrectable word pulses ``ctl.stream_ue`` one cycle after
   the decode and logs ``EvWUe``. Its slices are still delivered, and the
-  sequencer aborts the frame. Such a line is not queued for write-back.
+  sequencer aborts the frame. Such a line is not queued for write-back. The
+  word also clears ``weights_valid`` (see below).
 
 Abort
 ~~~~~
@@ -144,6 +145,11 @@ and no uncorrectable one. A line with an uncorrectable word is left as it is.
   six to eight cycles per line under a full stream, and the stream can
   deliver a line every two cycles, so a long run of corrected lines in one
   command can overflow the queue.
+- A dropped line keeps its single-bit error in the RAM. While the scrubber
+  runs, it corrects the line when it next reaches it, within one pass, and
+  counts that as a new ``EvWCe``. Until then every stream read of the line
+  delivers it corrected, counts ``EvWCe`` and queues it again. With
+  ``regs.scrub_en`` clear only those stream reads repair it.
 - The re-read of a queued line does not count its corrected word again.
   An uncorrectable word found by the re-read is reported like one found by
   the scrubber.
@@ -154,8 +160,31 @@ and no uncorrectable one. A line with an uncorrectable word is left as it is.
   line, from 0 to 4,369 and back to 0.
 - A corrected word found by the scrubber is written back in place and logged
   as ``EvWCe``. An uncorrectable word pulses ``ctl.scrub_ue`` and logs
-  ``EvWScrubUe``. A word that stays uncorrectable is reported again on every
-  pass.
+  ``EvWScrubUe``.
+
+Uncorrectable words
+~~~~~~~~~~~~~~~~~~~
+
+An uncorrectable word is reported once per image. The first one found after a
+load with a matching CRC, by a stream read, a scrub read or a write-back
+re-read, sets ``word_lost_q``, and ``weights_valid`` is the loader's result
+with that flag clear. The scrubber therefore stops after the line that failed,
+and the sequencer runs no network frame after the current one.
+
+- While ``weights_valid`` is clear no uncorrectable word is counted, logged
+  or pulsed on ``ctl.scrub_ue``, so the host sees one count, one record and
+  one ERROR interrupt however often the word is read.
+- ``ctl.stream_ue`` is pulsed for every stream line with an uncorrectable
+  word, reported or not. A network frame that was dispatched before a scrub
+  read found a bad word, and then streams a bad line itself, is still aborted,
+  without a second record.
+- A word found in the cycle of a load start is still reported, because
+  ``weights_valid`` clears one cycle later. The sequencer drops the bypass
+  request that it raises, as for any request during a load.
+- The load start clears ``word_lost_q`` and sets the scrubber back to line 0.
+  A load with a matching CRC then sets ``weights_valid``, and the scrubber
+  starts its pass at line 0 if ``regs.scrub_en`` is set. A failed load leaves
+  the weights invalid and the scrubber stopped.
 
 Collisions
 ----------
@@ -211,11 +240,12 @@ carry layer 0, ``where`` = line, ``word`` = word index, and ``seq`` =
      - line
      - lowest corrected word
    * - ``EvWUe``
-     - stream line with an uncorrectable word
+     - stream line with an uncorrectable word, while the weights are valid
      - line
      - lowest failing word
    * - ``EvWScrubUe``
-     - scrub read or write-back re-read with an uncorrectable word
+     - scrub read or write-back re-read with an uncorrectable word, while the
+       weights are valid
      - line
      - lowest failing word
    * - ``EvWWbDrop``
