@@ -1,11 +1,12 @@
 import copy
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 
 import stimulus
 from ram_access import kv_line_of, word_bit
-from top_env import image_crc, start_env
+from lntl_model import IMAGE_LINES, PAGE_SLOTS
+from top_env import LOAD_BASE, image_crc, start_env
 
 FRAME_CYCLES = 13_000
 LOAD_CYCLES = 40_000
@@ -13,6 +14,14 @@ SCRUB_LINE = 5  # a W_in row, reached early in a scrub pass
 SCRUB_INTERVAL = 2
 SCRUB_WINDOW = 3_000  # cycles the calibration waits for the scrubber's record
 SMALL_DEADLINE = 2
+CALIBRATION_DEADLINE = 100  # expires after the begin and before the first KV pass
+SEQ_RUN = 1
+SEQ_ABORT = 2
+TABLE_IDLE = 0
+STREAM_LINE = 128 + 2 * 1028 + 2 + 40  # a row of Wq in layer 2
+RESTART_LINE = 0
+LOAD_MIDWAY = 8_000  # cycles into a load, long after the loader wrote line 0
+RESTART_WINDOW = 1_000  # far shorter than a scrub pass
 
 
 # HELPERS
@@ -74,6 +83,37 @@ async def run_schedule(env, writes, length, watch="irq_o"):
 
 
 # SCRUBBER ERROR AGAINST A LOAD START
+class LoadStartProbe:
+    """Where a scrubber read of one line stands in the cycle of the load start: the cycle offset of the
+    bypass request reaching the sequencer (the weight store's report registered once), and the
+    state of the scrubber's read. Used to place and log the sweep only."""
+
+    STATES = ("idle", "read", "wait", "check", "write")
+
+    def __init__(self, env, line):
+        self.env = env
+        self.line = line
+        self.seq = env.block.u_seq
+        self.wmem = env.block.u_wmem
+        self.scrub = env.block.u_wmem.u_scrub
+
+    async def watch(self, length):
+        clk = self.env.clock_reset.clk
+        start = request = None
+        state = None
+        for cycle in range(length):
+            await RisingEdge(clk)
+            await ReadOnly()
+            if request is None and int(self.wmem.scrub_ue.value):
+                request = cycle + 1
+            if start is None and int(self.seq.load_start.value):
+                start = cycle
+                ours = int(self.scrub.scrub_op.value) and int(self.scrub.target.value) == self.line
+                state = self.STATES[int(self.scrub.state.value)] if ours else "other"
+        relation = None if start is None or request is None else request - start
+        return {"relation": relation, "scrubber": state}
+
+
 @cocotb.test()
 async def scrub_error_meets_load(dut):
     """An uncorrectable word found by the scrubber around a load start: after the load the next frame
@@ -128,6 +168,7 @@ async def scrub_error_meets_load(dut):
     env.log.info("scrubber record seen on irq_o %d cycles after SCRUB_EN", detected)
 
     # the LOAD write swept across the scrubber's read of the line
+    probe = LoadStartProbe(env, SCRUB_LINE)
     outcomes = []
     failures = []
     for offset in range(max(detected - 12, 4), detected + 5):
@@ -139,7 +180,9 @@ async def scrub_error_meets_load(dut):
             (offset + 10, "CTRL", 0),  # scrubber parked at line 0 for the next point
         ]
         start = env.clock_reset.cycle() + offset
+        watching = cocotb.start_soon(probe.watch(offset + 14))
         reads, irq = await run_schedule(env, schedule, offset + 14)
+        where = await watching
         busy = env.field("STATUS", "LOAD_BUSY") | env.field("STATUS", "LOAD_PENDING")
         assert reads[offset + 6] & busy, f"load not pending or busy after the LOAD write (offset {offset})"
         found = await finish(start)
@@ -148,7 +191,7 @@ async def scrub_error_meets_load(dut):
         env.send_frame(seq, feat)
         await env.wait_frame_quiet()
         mask = env.board.history[-1][0]
-        outcomes.append((offset, found, irq, mask.fallback))
+        outcomes.append((offset, found, irq, mask.fallback, where["relation"], where["scrubber"]))
         if mask.fallback:
             # Follow the block into bypass in the model, so that later points are still checked bit-exactly.
             kept.scrub_bypass = True
@@ -158,11 +201,18 @@ async def scrub_error_meets_load(dut):
                             f"mask {mask.seq:#06x} after the load has fallback 1, network expected "
                             f"(a model with the bypass request kept gives this mask: {replay.data == mask.data})")
         seq += 1
-    env.log.info("LOAD offset, scrubber records, irq_o cycle, fallback of the next mask: %s", outcomes)
+    env.log.info("LOAD offset, scrubber records, irq_o cycle, fallback of the next mask, bypass request "
+                 "against the load start (cycles), scrubber read at the load start: %s", outcomes)
+    same_cycle = [point for point in outcomes if point[4] == 0]
+    in_flight = [point for point in outcomes if point[5] in ("read", "wait")]
+    env.log.info("request in the load start cycle: %s; read of line %d in flight at the load start: %s",
+                 same_cycle, SCRUB_LINE, in_flight)
     assert not failures, " | ".join(failures)
-    assert {found for _, found, _, _ in outcomes} == {0, 1}, (
+    assert {point[1] for point in outcomes} == {0, 1}, (
         f"the sweep did not cross the scrubber's read of line {SCRUB_LINE}: {outcomes}"
     )
+    assert same_cycle, f"no point has the bypass request in the cycle of the load start: {outcomes}"
+    assert in_flight, f"no point has the scrubber's read in flight at the load start: {outcomes}"
     env.check()
 
 
@@ -223,3 +273,270 @@ async def flush_on_aborted_frame(dut):
         f"model window of the first frame after the flush is not empty: {first.window}"
     )
     env.check()
+
+
+# HOST FLUSH WITH THE ABORT SWEPT ACROSS THE BEGIN
+class BeginProbe:
+    """Cycles, counted from the dispatch of the next frame, of its KV begin, the last cycle of the
+    begin's page operations, and the cycle in which the sequencer decides to abort. The probe only
+    places and logs the sweep; every expected value comes from the model."""
+
+    def __init__(self, env):
+        self.env = env
+        self.seq = env.block.u_seq
+        self.table = env.block.u_kvpage.u_table
+
+    async def watch(self, limit=40_000):
+        clk = self.env.clock_reset.clk
+        dispatch = taken = last = abort = None
+        cycle = 0
+        begun_before = 1
+        table_before = TABLE_IDLE
+        while cycle < limit:
+            await RisingEdge(clk)
+            await ReadOnly()
+            if dispatch is None:
+                if int(self.seq.dispatch.value):
+                    dispatch = cycle
+                    begun_before = 0
+                cycle += 1
+                continue
+            begun = int(self.seq.begun_q.value)
+            table = int(self.table.state_q.value)
+            if begun and not begun_before:
+                taken = cycle - 1
+            if abort is None and int(self.seq.state_q.value) == SEQ_ABORT:
+                abort = cycle - 1
+            if taken is not None and last is None and table == TABLE_IDLE and table_before != TABLE_IDLE:
+                last = cycle - 1
+            begun_before = begun
+            table_before = table
+            cycle += 1
+            if abort is not None and last is not None:
+                return {"taken": taken - dispatch, "last": last - dispatch, "abort": abort - dispatch}
+        raise AssertionError(f"probe saw dispatch {dispatch}, begin {taken}, end {last}, abort {abort}")
+
+
+@cocotb.test()
+async def flush_abort_sweep(dut):
+    """The host flush case with the deadline placed so that the abort falls in every cycle from before
+    the KV cache takes the begin to after its last page operation. Each point is followed by a
+    reload and a network frame that must attend an empty cache, checked bit-exactly."""
+    image = stimulus.weights_image("b")
+    frames = iter(stimulus.features("tones_b"))
+    env = await start_env(dut, bound_cycles=60 * (LOAD_CYCLES + 3 * FRAME_CYCLES))
+    reset_deadline = env.regs.get("LNTL_DEADLINE_RESET")
+    await env.load(image, expect_ok=True)
+    probe = BeginProbe(env)
+    seq = 0x6A05
+    env.send_frame(seq, next(frames))
+    seq += 1
+    await env.wait_frame_quiet()
+
+    async def point(deadline):
+        """A frame on the next logical page, the flushed frame with the deadline, a reload, then a
+        network frame whose model window must be empty. Returns the probe's cycles and the
+        scoreboard errors of the point."""
+        nonlocal seq
+        errors = len(env.board.errors)
+        seq += PAGE_SLOTS - 1  # a gap, so the begin closes a page in every layer
+        env.send_frame(seq, next(frames))
+        seq += 1
+        await env.source.idle.wait()
+        await env.cycles(8)
+        await env.set_deadline(deadline)
+        await env.host_flush()
+        watching = cocotb.start_soon(probe.watch())
+        env.send_frame(seq, next(frames), flush=True, abort=True, passes=0)
+        seq += 1
+        timing = await watching
+        await env.wait_frame_quiet()
+        await env.set_deadline(reset_deadline)
+        flushed = env.board.history[-1][0]
+        assert flushed.fallback, f"frame {flushed.seq:#06x} with deadline {deadline} was not aborted"
+        env.board.engine.kv.check()
+        await env.load(image, expect_ok=True)
+        env.send_frame(seq, next(frames))
+        seq += 1
+        await env.wait_frame_quiet()
+        after = env.board.history[-1][1]
+        assert all(not heads for layer in after.window for heads in layer), (
+            f"model window after the flush at deadline {deadline} is not empty: {after.window}"
+        )
+        return timing, env.board.errors[errors:]
+
+    # calibration: the begin undisturbed, the abort well after it
+    calibration, errors = await point(CALIBRATION_DEADLINE)
+    assert not errors, f"calibration point: {errors[0]}"
+    taken = calibration["taken"]
+    span = calibration["last"] - taken
+    env.log.info("begin taken %d cycles after dispatch, page operations for %d cycles", taken, span)
+    assert taken > 1, "the begin was taken at once, so no deadline lands before it"
+
+    outcomes = []
+    failures = []
+    for deadline in range(1, taken + span + 3):
+        timing, errors = await point(deadline)
+        position = timing["abort"] - taken
+        outcomes.append((deadline, position, timing["taken"], timing["last"]))
+        if errors:
+            failures.append(f"deadline {deadline} (abort at {position} from the begin): {errors[0]}")
+    env.log.info("deadline, abort cycle against the undisturbed begin, begin taken, last page operation "
+                 "(cycles from dispatch): %s", outcomes)
+    positions = {position for _, position, _, _ in outcomes}
+    wanted = set(range(-1, span + 2))
+    assert wanted <= positions, f"abort positions {sorted(wanted - positions)} around the begin not reached"
+    assert not failures, " | ".join(failures)
+    await expect_counters(env, ["EvDeadline", "EvSeqGap", "EvSeqFlush", "EvKvCe", "EvKvUe"])
+    assert env.board.masks_seen == env.board.frames_queued == len(env.sink.masks), (
+        f"{len(env.sink.masks)} masks for {env.board.frames_queued} frames"
+    )
+    env.check()
+
+
+# UNCORRECTABLE WEIGHT WORD REPORTED ONCE
+async def pop_log(env):
+    """Every record in the error log as (kind, line, word)."""
+    get = env.regs.get
+    records = []
+    for _ in range(40):
+        if not await env.read("LOG_COUNT"):
+            return records
+        word0 = await env.read("LOG_DATA0")
+        await env.read("LOG_DATA1")
+        records.append((
+            (word0 & get("LNTL_LOG_DATA0_KIND_MASK")) >> get("LNTL_LOG_DATA0_KIND_SHIFT"),
+            (word0 & get("LNTL_LOG_DATA0_WHERE_MASK")) >> get("LNTL_LOG_DATA0_WHERE_SHIFT"),
+            (word0 & get("LNTL_LOG_DATA0_WORD_MASK")) >> get("LNTL_LOG_DATA0_WORD_SHIFT"),
+        ))
+    raise AssertionError("error log did not empty after 40 records")
+
+
+def model_records(env, since):
+    """The model's weight records after index `since` of its log, as (kind, line, word)."""
+    out = []
+    for kind, _layer, _page, _half, line, word, _seq in env.board.engine.log[since:]:
+        if kind in WEIGHT_REGISTERS:
+            out.append((env.regs.get("LNTL_EV_" + WEIGHT_REGISTERS[kind]), line, word))
+    return out
+
+
+WEIGHT_REGISTERS = {"EvWCe": "W_CE", "EvWUe": "W_UE", "EvWScrubUe": "W_SCRUB_UE", "EvWWbDrop": "W_WB_DROP"}
+WEIGHT_EVENTS = list(WEIGHT_REGISTERS)
+
+
+@cocotb.test()
+async def weight_ue_reported_once(dut):
+    """An uncorrectable weight word found by the scrubber, and later one found by the weight stream, is
+    reported once (one count, one log record, one ERROR interrupt) and clears WEIGHTS_VALID, so the
+    scrubber stops. A load with a matching CRC sets WEIGHTS_VALID and the scrubber starts again at
+    line 0. Every expected value comes from the model."""
+    image = stimulus.weights_image("a")
+    crc = image_crc(image)
+    frames = iter(stimulus.features("tones_a"))
+    env = await start_env(dut, bound_cycles=6 * LOAD_CYCLES + 12 * FRAME_CYCLES + 400_000)
+    error = env.field("IRQ", "ERROR")
+    scrub_en = env.field("CTRL", "SCRUB_EN")
+    load = env.field("CTRL", "LOAD")
+    weights_valid = env.field("STATUS", "WEIGHTS_VALID")
+    await env.load(image, expect_ok=True)
+    seq = 0x7100
+    for _ in range(2):
+        env.send_frame(seq, next(frames))
+        seq += 1
+    await env.wait_frame_quiet()
+    await env.write("SCRUB_INTERVAL", SCRUB_INTERVAL)
+    await env.write("IRQ_ENABLE", error)
+    await pop_log(env)
+    await env.clear_counters()
+    for candidate in env.board.candidates:
+        for name in candidate.counters:
+            candidate.counters[name] = 0
+    await env.write("IRQ_STATUS", 0xFFFF_FFFF)
+    problems = []
+
+    async def check_report(stage, since):
+        """Counters, weight records and ERROR since the last check against the model, then WEIGHTS_VALID."""
+        await expect_counters(env, WEIGHT_EVENTS)
+        kinds = {env.regs.get("LNTL_EV_" + name) for name in WEIGHT_REGISTERS.values()}
+        records = [record for record in await pop_log(env) if record[0] in kinds]
+        expected = model_records(env, since)
+        irq_expected = len(env.board.engine.log) > since
+        if records != expected:
+            problems.append(f"{stage}: log records {records}, model {expected}")
+        irq = await env.read("IRQ_STATUS")
+        if bool(irq & error) != irq_expected:
+            problems.append(f"{stage}: IRQ_STATUS.ERROR {bool(irq & error)}, expected {irq_expected}")
+        await env.write("IRQ_STATUS", 0xFFFF_FFFF)
+        status = await env.status()
+        model_valid = env.board.engine.weights_valid
+        if bool(status & weights_valid) != model_valid:
+            problems.append(f"{stage}: STATUS.WEIGHTS_VALID {bool(status & weights_valid)}, model {model_valid}")
+        return len(env.board.engine.log)
+
+    # the scrubber finds the word on its first pass
+    since = len(env.board.engine.log)
+    env.inject_weight(SCRUB_LINE, double(1))
+    _, detected = await run_schedule(env, [(0, "CTRL", scrub_en)], SCRUB_WINDOW)
+    assert detected is not None, f"no scrubber record within {SCRUB_WINDOW} cycles of SCRUB_EN"
+    for candidate in env.board.candidates:
+        candidate.scrub(range(SCRUB_LINE + 1))
+    since = await check_report("scrubber record", since)
+
+    # time for three more passes with SCRUB_EN still set
+    pass_cycles = detected * IMAGE_LINES // (SCRUB_LINE + 1)
+    await env.cycles(3 * pass_cycles)
+    for _ in range(3):
+        for candidate in env.board.candidates:
+            candidate.scrub()
+    env.log.info("scrubber record %d cycles after SCRUB_EN; waited %d cycles for three passes",
+                 detected, 3 * pass_cycles)
+    since = await check_report("three passes later", since)
+    env.send_frame(seq, next(frames))
+    seq += 1
+    await env.wait_frame_quiet()
+
+    # a good load with SCRUB_EN set and a corrected word in line 0 after the loader wrote it
+    env.memory.load_image(LOAD_BASE, image)
+    await env.write("LOAD_ADDR", LOAD_BASE)
+    await env.write("CRC_EXPECT", crc)
+    env.board.call("start_load")
+    await env.write("CTRL", scrub_en | load)
+    env.load_started = env.clock_reset.cycle()
+    await env.cycles(LOAD_MIDWAY)
+    env.ram.flip_weight(RESTART_LINE, single(2))
+    ok, _ = await env.wait_load()
+    env.board.call("finish_load", image, crc, False)
+    model_ok = env.board.settle()[0]
+    assert ok and model_ok, f"reload failed (seen {ok}, model {model_ok})"
+    for candidate in env.board.candidates:
+        candidate.inject_weight(RESTART_LINE, single(2))
+    await env.cycles(RESTART_WINDOW)
+    for candidate in env.board.candidates:
+        candidate.scrub([RESTART_LINE])
+    if env.ram.read_weight(RESTART_LINE) != env.board.engine.wgt_ram[RESTART_LINE]:
+        problems.append(f"line {RESTART_LINE} not corrected within {RESTART_WINDOW} cycles of the reload")
+    since = await check_report("after the reload", since)
+    await env.write("CTRL", 0)
+    env.send_frame(seq, next(frames))
+    seq += 1
+    await env.wait_frame_quiet()
+
+    # the weight stream finds the next word; the scrubber then stays quiet
+    env.inject_weight(STREAM_LINE, double(0))
+    env.send_frame(seq, next(frames))
+    seq += 1
+    await env.wait_frame_quiet()
+    assert env.board.history[-1][0].fallback, "frame with the uncorrectable weight word was not a fallback"
+    await env.write("CTRL", scrub_en)
+    await env.cycles(pass_cycles * 3 // 2)
+    await env.write("CTRL", 0)
+    for candidate in env.board.candidates:
+        candidate.scrub()
+    since = await check_report("stream record and a scrub pass", since)
+    await env.load(image, expect_ok=True)
+    env.send_frame(seq, next(frames))
+    seq += 1
+    await env.wait_frame_quiet()
+    env.check()
+    assert not problems, " | ".join(problems)
