@@ -64,6 +64,14 @@
 #define LNTL_DEADLINE_RESET              18000u
 #define LNTL_SCRUB_INTERVAL_RESET        256u
 
+/* ID */
+#define LNTL_ID_MINOR_SHIFT              0u
+#define LNTL_ID_MINOR_MASK               0x000000FFu  /* release minor version */
+#define LNTL_ID_MAJOR_SHIFT              8u
+#define LNTL_ID_MAJOR_MASK               0x0000FF00u  /* release major version */
+#define LNTL_ID_BLOCK_SHIFT              16u
+#define LNTL_ID_BLOCK_MASK               0xFFFF0000u  /* block identifier */
+
 /* CTRL */
 #define LNTL_CTRL_LOAD_SHIFT             0u
 #define LNTL_CTRL_LOAD_MASK              0x00000001u  /* write 1 starts a weight load */

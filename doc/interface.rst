@@ -315,7 +315,7 @@ one-cycle pulse (reads 0), W1C write one to clear, WC any write clears.
      - ID
      - RO
      - 0x4C4E0100
-     - block identifier
+     - block identifier and release version (below)
    * - 0x004
      - CTRL
      - RW
@@ -420,6 +420,26 @@ one-cycle pulse (reads 0), W1C write one to clear, WC any write clears.
 Every other offset below 0x1000 is unmapped. Lane utilization is MAC_BUSY
 divided by PHASE_CYCLES. The performance registers wrap at 2^32 and belong to
 the sequencer.
+
+ID
+~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bits
+     - Field
+     - Value
+   * - 31:16
+     - BLOCK
+     - 0x4C4E, the block's identifier
+   * - 15:8
+     - MAJOR
+     - 1, the release's major version
+   * - 7:0
+     - MINOR
+     - 0, the release's minor version
 
 CTRL
 ~~~~
