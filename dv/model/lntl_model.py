@@ -85,10 +85,12 @@ EVENTS = [
 #   layer whose Wo rows come before the failing line; a deadline abort runs the
 #   passes given to Engine.frame (all four by default) and reads the weight lines
 #   below the Wo rows of its last pass (passes_before_line, stop_line).
-# - The weight write-back queue drains within the frame, so EvWWbDrop is never
-#   predicted. A load with a read error still writes the image, and EvAxiErr and
-#   EvCrcFail are counted independently. An uncorrectable weight word in a frame
-#   leaves the weights valid for the scrubber.
+# - Which weight write-backs the queue drops depends on timing, so EvWWbDrop is
+#   only counted for the lines a test names (Engine.drop_write_backs). A load with
+#   a read error still writes the image, and EvAxiErr and EvCrcFail are counted
+#   independently.
+# - A weight line with a corrected and an uncorrectable word found by the stream
+#   counts one EvWCe and one EvWUe. The scrubber counts only its EvWScrubUe.
 READING = {
     "v_after_k_mask_counted": False,
     "wb_ue_counted": True,
@@ -813,6 +815,8 @@ class Engine:
         self.weights_valid = False
         self.bypass = True
         self.scrub_bypass = False
+        self.scrub_position = 0
+        self._corrected = {}
         self.last = [0] * lns8.NET_DIM
         self.fade = 0
         self.expected = None
@@ -826,10 +830,19 @@ class Engine:
         self.bypass = True
         self.fade = 0
 
+    def _frame_seq(self):
+        return 0 if self.kv.seq is None else self.kv.seq
+
+    def _weight_ue(self):
+        """An uncorrectable weight word, wherever found, stops the scrubber until a good load."""
+        self.weights_valid = False
+
     # WEIGHT LOAD
     def start_load(self):
         self.weights_valid = False
         self.scrub_bypass = False
+        self.scrub_position = 0
+        self._corrected = {}
         self._enter_bypass()
 
     def finish_load(self, image, expected_crc, axi_error=False):
@@ -881,21 +894,24 @@ class Engine:
         """Decode the weight lines that changed since the last clean read.
 
         Lines below limit are read. Returns the first line with an uncorrectable word
-        or None. Corrected lines are counted and written back.
+        or None. A corrected line is counted once, with its lowest corrected word, and
+        written back; its raw contents are kept for drop_write_backs.
         """
         changed = sorted(line for line in range(IMAGE_LINES)
                          if line < limit and self.wgt_ram.get(line) != self._shadow.get(line))
+        self._corrected = {}
         image = None
         for line in changed:
             data, check = self.wgt_ram.get(line, (0, 0))
             statuses, fixed = decode_line(data, check)
-            for w, status in enumerate(statuses):
-                if status == secded.CORRECTED:
-                    self._count("EvWCe", line, w, self.kv.seq)
-                elif status == secded.UNCORRECTABLE:
-                    self._count("EvWUe", line, w, self.kv.seq)
+            if secded.CORRECTED in statuses:
+                self._count("EvWCe", line, statuses.index(secded.CORRECTED), self.kv.seq)
             if secded.UNCORRECTABLE in statuses:
+                self._count("EvWUe", line, statuses.index(secded.UNCORRECTABLE), self.kv.seq)
+                self._weight_ue()
                 return line
+            if secded.CORRECTED in statuses:
+                self._corrected[line] = (data, check)
             self.wgt_ram[line] = reencode(fixed)
             self._shadow[line] = self.wgt_ram[line]
             if image is None:
@@ -905,22 +921,42 @@ class Engine:
             self._weights = Weights.from_image(bytes(image))
         return None
 
+    def drop_write_backs(self, lines):
+        """Write-backs of the last frame that found the queue full.
+
+        Each named line was corrected by the stream in that frame. It is counted as
+        EvWWbDrop and keeps its raw contents in the RAM, so the stream or the scrubber
+        finds it again."""
+        for line in lines:
+            assert line in self._corrected, f"line {line} was not corrected in the last frame"
+            raw = self._corrected.pop(line)
+            statuses, _ = decode_line(*raw)
+            self._count("EvWWbDrop", line, statuses.index(secded.CORRECTED), self._frame_seq())
+            self.wgt_ram[line] = raw
+
     def scrub(self, lines=None):
-        """Effect of the background scrubber passing over weight lines."""
-        if not self.weights_valid:
-            return
-        for line in (range(IMAGE_LINES) if lines is None else lines):
+        """Effect of the background scrubber reading weight lines, by default one pass
+        from where it stands.
+
+        It reads only while the weights are valid and stops at a line with an
+        uncorrectable word, which it reports once."""
+        if lines is None:
+            lines = [(self.scrub_position + step) % IMAGE_LINES for step in range(IMAGE_LINES)]
+        for line in lines:
+            if not self.weights_valid:
+                return
+            self.scrub_position = line
             statuses, fixed = decode_line(*self.wgt_ram.get(line, (0, 0)))
             if secded.UNCORRECTABLE in statuses:
-                self._count("EvWScrubUe", line, statuses.index(secded.UNCORRECTABLE))
+                self._count("EvWScrubUe", line, statuses.index(secded.UNCORRECTABLE), self._frame_seq())
                 self.scrub_bypass = True
-                continue
-            for w, status in enumerate(statuses):
-                if status == secded.CORRECTED:
-                    self._count("EvWCe", line, w)
+                self._weight_ue()
+                return
             if secded.CORRECTED in statuses:
+                self._count("EvWCe", line, statuses.index(secded.CORRECTED), self._frame_seq())
                 self.wgt_ram[line] = reencode(fixed)
                 self._shadow[line] = self.wgt_ram[line]
+            self.scrub_position = (line + 1) % IMAGE_LINES
 
     def weights(self):
         return self._weights
@@ -951,7 +987,7 @@ class Engine:
         if bad:
             self._count("EvFrameBad", seq=seq)
         flush = self._ingress(seq, flush)
-        if self.scrub_bypass:
+        if self.scrub_bypass or not self.weights_valid:
             self.scrub_bypass = False
             self._enter_bypass()
         self.kv.begin(seq, flush)

@@ -265,6 +265,102 @@ def test_scrubber_ue_bypasses_next_frame(weights, feats):
     assert engine.frame(0, feats[0]).fallback
 
 
+def counts(engine, *names):
+    return [engine.counters[name] for name in names]
+
+
+def reload(engine, weights):
+    image = weights.to_image()
+    engine.start_load()
+    return engine.finish_load(image, zlib.crc32(image))
+
+
+def test_scrubber_ue_reported_once(weights, feats):
+    engine = loaded(weights)
+    engine.frame(0, feats[0])
+    engine.inject_weight(2000, data_bits=[64 + 9, 64 + 40])
+    engine.scrub()
+    assert counts(engine, "EvWScrubUe", "EvWUe") == [1, 0]
+    assert engine.log == [("EvWScrubUe", 0, None, None, 2000, 1, 0)]
+    assert not engine.weights_valid and engine.scrub_position == 2000
+
+    # the scrubber stays stopped and frames are fallback masks that read no weight
+    for seq in range(1, 6):
+        engine.scrub()
+        assert engine.frame(seq, feats[seq]).fallback
+    assert len(engine.log) == 1 and sum(engine.counters.values()) == 1
+
+    # a failed load keeps it stopped, a good one restarts it at line 0
+    image = weights.to_image()
+    engine.start_load()
+    assert not engine.finish_load(image, zlib.crc32(image) ^ 1)
+    engine.scrub()
+    assert counts(engine, "EvWScrubUe", "EvCrcFail") == [1, 1] and engine.scrub_position == 0
+    assert reload(engine, weights)
+    clean = engine.wgt_ram[400]
+    engine.inject_weight(400, data_bits=[128 + 3])
+    engine.scrub(range(401))
+    assert engine.counters["EvWCe"] == 1 and engine.wgt_ram[400] == clean
+    assert engine.log[-1] == ("EvWCe", 0, None, None, 400, 2, 5)
+    assert engine.wgt_ram[2000] == model.image_line(image, 2000)
+    assert not engine.frame(6, feats[6]).fallback
+
+
+def test_stream_ue_reported_once(weights, feats):
+    engine = loaded(weights)
+    engine.frame(0, feats[0])
+    line = model.LAYER_BASE + model.LAYER_LINES + model.OFF_W1 + 9
+    engine.inject_weight(line, data_bits=[128 + 11, 128 + 50])
+    assert engine.frame(1, feats[1]).fallback
+    assert engine.log == [("EvWUe", 0, None, None, line, 2, 1)]
+    assert not engine.weights_valid
+    for seq in range(2, 6):
+        engine.scrub()
+        assert engine.frame(seq, feats[seq]).fallback
+    assert counts(engine, "EvWUe", "EvWScrubUe") == [1, 0] and len(engine.log) == 1
+    assert reload(engine, weights) and engine.scrub_position == 0
+    assert not engine.frame(6, feats[6]).fallback
+    assert engine.counters["EvWUe"] == 1
+
+
+def test_weight_ce_counted_once_per_line(weights, feats):
+    engine = loaded(weights)
+    engine.inject_weight(900, data_bits=[64 + 5, 192 + 7])
+    engine.frame(0, feats[0])
+    assert engine.counters["EvWCe"] == 1 and engine.log[-1][4:6] == (900, 1)
+    engine.inject_weight(901, data_bits=[200], check_bits=[3])
+    engine.scrub([901])
+    assert engine.counters["EvWCe"] == 2 and engine.log[-1][4:6] == (901, 0)
+
+
+def test_weight_write_back_drops_found_by_scrubber(weights, feats):
+    engine = loaded(weights)
+    engine.frame(0, feats[0])
+    first = model.LAYER_BASE + model.OFF_WQ + 20
+    lines = list(range(first, first + 10))
+    clean = {line: engine.wgt_ram[line] for line in lines}
+    for index, line in enumerate(lines):
+        engine.inject_weight(line, data_bits=[64 * (index % 4) + 17])
+    raw = {line: engine.wgt_ram[line] for line in lines}
+    out = engine.frame(1, feats[1])
+    assert not out.fallback and out.net_codes is not None
+    assert engine.counters["EvWCe"] == 10
+    dropped = lines[5:]
+    engine.drop_write_backs(dropped)
+    assert engine.counters["EvWWbDrop"] == 5
+    assert engine.log[-5:] == [("EvWWbDrop", 0, None, None, line, lines.index(line) % 4, 1) for line in dropped]
+    assert all(engine.wgt_ram[line] == clean[line] for line in lines[:5])
+    assert all(engine.wgt_ram[line] == raw[line] for line in dropped)
+
+    # the next scrub pass corrects exactly the dropped lines
+    engine.scrub()
+    assert engine.counters["EvWCe"] == 15 and engine.weights_valid
+    assert [entry[4] for entry in engine.log[-5:]] == dropped
+    assert all(engine.wgt_ram[line] == clean[line] for line in lines)
+    engine.frame(2, feats[2])
+    assert engine.counters["EvWCe"] == 15
+
+
 def test_sequence_gaps(weights, feats):
     engine = loaded(weights)
     engine.frame(100, feats[0])
