@@ -15,7 +15,7 @@ SCRUB_INTERVAL = 2
 SCRUB_WINDOW = 3_000  # cycles the calibration waits for the scrubber's record
 SMALL_DEADLINE = 2
 CALIBRATION_DEADLINE = 100  # expires after the begin and before the first KV pass
-SEQ_RUN = 1
+SEQ_IDLE = 0
 SEQ_ABORT = 2
 TABLE_IDLE = 0
 STREAM_LINE = 128 + 2 * 1028 + 2 + 40  # a row of Wq in layer 2
@@ -278,8 +278,9 @@ async def flush_on_aborted_frame(dut):
 # HOST FLUSH WITH THE ABORT SWEPT ACROSS THE BEGIN
 class BeginProbe:
     """Cycles, counted from the dispatch of the next frame, of its KV begin, the last cycle of the
-    begin's page operations, and the cycle in which the sequencer decides to abort. The probe only
-    places and logs the sweep; every expected value comes from the model."""
+    begin's page operations, and the cycle in which the sequencer decides to abort, each None if it
+    did not happen before the frame ended. The probe only places and logs the sweep; every
+    expected value comes from the model."""
 
     def __init__(self, env):
         self.env = env
@@ -312,8 +313,9 @@ class BeginProbe:
             begun_before = begun
             table_before = table
             cycle += 1
-            if abort is not None and last is not None:
-                return {"taken": taken - dispatch, "last": last - dispatch, "abort": abort - dispatch}
+            if (abort is not None and last is not None) or int(self.seq.state_q.value) == SEQ_IDLE:
+                return {name: None if value is None else value - dispatch
+                        for name, value in (("taken", taken), ("last", last), ("abort", abort))}
         raise AssertionError(f"probe saw dispatch {dispatch}, begin {taken}, end {last}, abort {abort}")
 
 
@@ -377,7 +379,7 @@ async def flush_abort_sweep(dut):
     failures = []
     for deadline in range(1, taken + span + 3):
         timing, errors = await point(deadline)
-        position = timing["abort"] - taken
+        position = None if timing["abort"] is None else timing["abort"] - taken
         outcomes.append((deadline, position, timing["taken"], timing["last"]))
         if errors:
             failures.append(f"deadline {deadline} (abort at {position} from the begin): {errors[0]}")
