@@ -793,11 +793,13 @@ Requests that meet
        from the next frame
    * - SCRUB_INTERVAL or SCRUB_EN write while the scrubber runs
      - the scrubber reads both registers every cycle
-   * - an uncorrectable weight word reported in the cycle of a load start
-     - it is counted and logged, and the load start drops the bypass request
-       it raises, so the first frame after a good load runs the network
+   * - an uncorrectable weight word reported in the cycle of a load start or
+       in the cycle before
+     - It is counted and logged. The load start drops the bypass request it
+       raises, so the first frame after a good load runs the network.
    * - a scrubber read in flight at a load start
-     - the read is discarded, and an uncorrectable word in it is not reported
+     - A result that arrives in the cycle of the load start is reported as
+       above. A later result is discarded and not reported.
    * - reset while a load runs
      - The load is abandoned and the weights are invalid. Late R beats are
        stray beats.

@@ -337,8 +337,9 @@ Watchdog and abort
   that begin after the drain and then the skip. Every dispatched frame thus
   ages the pages and applies its flush.
 - A load start drops every scrubber bypass request that is pending or reaches
-  the sequencer in the cycle of the load start, and discards a scrubber read in
-  flight. The load replaces the line and ends the bypass anyway.
+  the sequencer in the cycle of the load start or later, and discards a
+  scrubber read whose result has not arrived. The load replaces the line and
+  ends the bypass anyway.
 
 Reset
 -----
