@@ -236,7 +236,8 @@ carry layer 0, ``where`` = line, ``word`` = word index, and ``seq`` =
      - ``where``
      - ``word``
    * - ``EvWCe``
-     - stream line or scrubbed line with a corrected word, once per line
+     - stream line with a corrected word, or scrubbed line with a corrected
+       word and no uncorrectable one, once per line
      - line
      - lowest corrected word
    * - ``EvWUe``

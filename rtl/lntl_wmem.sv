@@ -359,8 +359,9 @@ module lntl_wmem
   assign stream_ue = stream_take && any_uncorrectable;
   assign maint_ue = maint_resp && any_uncorrectable;
 
-  // A write-back re-read does not count its corrected word, because the stream already did.
-  assign scrub_ce = maint_resp && scrub_op && any_corrected;
+  // A write-back re-read does not count its corrected word, because the stream already did. A
+  // scrubbed line with an uncorrectable word is left as it is, so only that word is counted.
+  assign scrub_ce = maint_resp && scrub_op && any_corrected && !any_uncorrectable;
 
   // UNCORRECTABLE WORD
   // The first uncorrectable word after a good load clears WEIGHTS_VALID, which also stops the
