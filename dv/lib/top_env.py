@@ -105,9 +105,50 @@ class TopEnv:
             await self.write("SCRUB_INTERVAL", interval)
         await self.write("CTRL", self.field("CTRL", "SCRUB_EN") if enable else 0)
 
+    # ERROR LOG
+    async def pop_record(self):
+        """Oldest log record by the model's event names, or None when the log is empty."""
+        word0 = await self.read("LOG_DATA0")
+        word1 = await self.read("LOG_DATA1")
+
+        def take(word, register, name):
+            return (word & self.field(register, name)) >> self.regs.get(f"LNTL_{register}_{name}_SHIFT")
+
+        if not take(word0, "LOG_DATA0", "VALID"):
+            return None
+        return {
+            "kind": MODEL_EVENTS[take(word0, "LOG_DATA0", "KIND")],
+            "layer": take(word0, "LOG_DATA0", "LAYER"),
+            "where": take(word0, "LOG_DATA0", "WHERE"),
+            "word": take(word0, "LOG_DATA0", "WORD"),
+            "seq": take(word1, "LOG_DATA1", "SEQ"),
+            "valid1": take(word1, "LOG_DATA1", "VALID"),
+        }
+
+    async def drain_log(self, limit=16):
+        """Pop every record; returns them oldest first."""
+        records = []
+        while await self.read("LOG_COUNT"):
+            record = await self.pop_record()
+            assert record is not None, "LOG_COUNT is not zero but LOG_DATA0 has no VALID"
+            records.append(record)
+            assert len(records) <= limit, f"log still not empty after {limit} pops"
+        return records
+
+    async def wait_interrupt(self, bound, step=8):
+        """Cycles until irq_o is high, polled every `step` cycles; fails after `bound` cycles."""
+        start = self.clock_reset.cycle()
+        while not int(self.dut.irq_o.value):
+            waited = self.clock_reset.cycle() - start
+            assert waited < bound, f"irq_o stayed low for {waited} cycles"
+            await self.clock_reset.cycles(step)
+        return self.clock_reset.cycle() - start
+
     # WEIGHT LOAD
-    async def start_load(self, image, crc=None, base=LOAD_BASE, error_addresses=()):
-        """Program and start a load through AXI; the model sees the load start here."""
+    async def start_load(self, image, crc=None, base=LOAD_BASE, error_addresses=(), scrub=False):
+        """Program and start a load through AXI; the model sees the load start here.
+
+        The CTRL write that starts the load also writes SCRUB_EN, set only when `scrub` is."""
         crc = image_crc(image) if crc is None else crc
         self.memory.load_image(base, image)
         self.memory.error_addresses = set(error_addresses)
@@ -116,7 +157,7 @@ class TopEnv:
         await self.write("LOAD_ADDR", base)
         await self.write("CRC_EXPECT", crc)
         self.board.call("start_load")
-        await self.write("CTRL", self.field("CTRL", "LOAD"))
+        await self.write("CTRL", self.field("CTRL", "LOAD") | (self.field("CTRL", "SCRUB_EN") if scrub else 0))
         self.load_started = self.clock_reset.cycle()
         return crc
 
@@ -149,10 +190,10 @@ class TopEnv:
         await self.write("IRQ_STATUS", done | fail)
         return ok, cycles
 
-    async def load(self, image, crc=None, base=LOAD_BASE, error_addresses=(), expect_ok=None):
+    async def load(self, image, crc=None, base=LOAD_BASE, error_addresses=(), expect_ok=None, scrub=False):
         """Load weights through AXI while no frame is in flight and check the outcome with the model."""
         assert self.board.outstanding() == 0, "load while frames are in flight"
-        crc = await self.start_load(image, crc, base, error_addresses)
+        crc = await self.start_load(image, crc, base, error_addresses, scrub)
         ok, cycles = await self.wait_load()
         axi_error = self.memory.error_beats_sent > 0
         self.board.call("finish_load", image, crc, axi_error)
@@ -268,6 +309,13 @@ class TopEnv:
 
     async def cycles(self, count):
         await self.clock_reset.wait(count)
+
+
+def weight_record(entry):
+    """A weight record of the model's log in the form of TopEnv.pop_record."""
+    kind, layer, _page, _half, line, word, seq = entry
+    return {"kind": kind, "layer": layer, "where": line or 0, "word": word or 0, "seq": (seq or 0) & 0xFFFF,
+            "valid1": 1}
 
 
 def image_crc(image):

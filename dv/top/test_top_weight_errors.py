@@ -1,0 +1,255 @@
+import collections
+
+import cocotb
+from lntl_model import IMAGE_LINES, LAYER_BASE, LAYER_LINES, OFF_W1
+
+import stimulus
+from ram_access import word_bit
+from top_env import start_env, weight_record
+
+FRAME_CYCLES = 13_000
+LOAD_CYCLES = 40_000
+FIRST_SEQ = 0x6000
+SCRUB_INTERVAL = 2
+SCRUB_PARKED = 0xFFFF  # the scrubber stays enabled but reads no line for this many idle cycles
+ENGINE_LINE_CYCLES = 8  # longest read-correct-write of one line
+PASS_CYCLES = IMAGE_LINES * (SCRUB_INTERVAL + ENGINE_LINE_CYCLES)
+WATCH_FRAMES = 8  # bypass frames while the scrubber would make about four passes
+WATCH_GAP = PASS_CYCLES // 2
+SCRUB_UE_LINE = 2000  # a W2 row of layer 1
+STREAM_UE_LINE = LAYER_BASE + LAYER_LINES + OFF_W1 + 9  # a W1 row of layer 1
+CE_LINE = 400  # a Wv row of layer 0
+WB_FIRST_LINE = 20  # W_in rows, streamed back to back by the embedding
+WB_LINES = 10
+
+
+# HELPERS
+def single(word):
+    return [word_bit(word, 9)]
+
+
+def double(word):
+    return [word_bit(word, 9), word_bit(word, 40)]
+
+
+async def run_frames(env, frames, seq):
+    for feat in frames:
+        env.send_frame(seq & 0xFFFF, feat)
+        seq += 1
+    await env.wait_frame_quiet()
+    return seq
+
+
+async def clear_errors(env, records_allowed=False):
+    """Empty the log, clear counters and IRQ_STATUS, and start the model's counts and log afresh."""
+    records = await env.drain_log()
+    assert records_allowed or not records, f"records before the injection: {records}"
+    await env.clear_counters()
+    await env.write("IRQ_STATUS", 0xFFFF_FFFF)
+    await env.write("LOG_LOST", 0)
+    env.board.settle()
+    for candidate in env.board.candidates:
+        for name in candidate.counters:
+            candidate.counters[name] = 0
+        candidate.log.clear()
+
+
+def model_records(env, since=0):
+    return [weight_record(entry) for entry in env.board.engine.log[since:]]
+
+
+async def expect_counters(env):
+    env.board.settle()
+    seen, differences = await env.compare_counters()
+    assert not differences, f"event counters differ (seen, model): {differences}"
+    return seen
+
+
+async def status_bits(env):
+    status = await env.status()
+    return {name: int(bool(status & env.field("STATUS", name))) for name in ("WEIGHTS_VALID", "BYPASS")}
+
+
+async def watch_stopped(env, frames, seq):
+    """Bypass frames with several scrub passes' time after each; the ERROR bit must stay clear.
+
+    Returns the next sequence number and the problems seen. The counters, the log and the model's
+    counts are cleared at the end, so that the reload after it is checked on its own."""
+    error_irq = env.field("IRQ", "ERROR")
+    await env.write("IRQ_STATUS", error_irq)
+    assert not await env.read("IRQ_STATUS") & error_irq, "IRQ_STATUS.ERROR not cleared by the write"
+    logged = len(env.board.engine.log)
+    raised = []
+    for index, feat in enumerate(frames):
+        env.send_frame(seq & 0xFFFF, feat)
+        seq += 1
+        await env.wait_frame_quiet()
+        await env.cycles(WATCH_GAP)
+        if await env.read("IRQ_STATUS") & error_irq or int(env.dut.irq_o.value):
+            raised.append(index)
+            await env.write("IRQ_STATUS", error_irq)
+    records = await env.drain_log()
+    seen, differences = await env.compare_counters()
+    bits = await status_bits(env)
+    env.log.info("after %d bypass frames and %d cycles: ERROR raised after frames %s, %d records (first %s), "
+                 "counters %s, status %s", len(frames), len(frames) * WATCH_GAP, raised, len(records),
+                 records[:1], {name: value for name, value in seen.items() if value}, bits)
+    problems = []
+    masks = env.board.history[-len(frames):]
+    if not all(mask.fallback for mask, _ in masks):
+        problems.append("a frame after the uncorrectable word was not a fallback")
+    if records != model_records(env, logged):
+        problems.append(f"{len(records)} records while the weights are invalid, first {records[:1]}")
+    if differences:
+        problems.append(f"event counters differ (seen, model): {differences}")
+    if raised:
+        problems.append(f"IRQ_STATUS.ERROR set again after frames {raised} of the watch")
+    if bits != {"WEIGHTS_VALID": 0, "BYPASS": 1}:
+        problems.append(f"STATUS after the uncorrectable word: {bits}")
+    await clear_errors(env, records_allowed=True)
+    return seq, problems
+
+
+async def reload_restarts_scrubber(env, image, frames, seq):
+    """A good load, then a corrected word that a scrub pass from line 0 reaches soon after."""
+    error_irq = env.field("IRQ", "ERROR")
+    await env.load(image, expect_ok=True, scrub=True)
+    assert await status_bits(env) == {"WEIGHTS_VALID": 1, "BYPASS": 0}
+    logged = len(env.board.engine.log)
+    env.inject_weight(CE_LINE, single(2))
+    reach = (CE_LINE + 1) * (SCRUB_INTERVAL + ENGINE_LINE_CYCLES)
+    waited = await env.wait_interrupt(bound=PASS_CYCLES)
+    env.board.call("scrub", [CE_LINE])
+    env.board.settle()
+    env.log.info("corrected word in line %d found %d cycles after the reload was seen complete", CE_LINE, waited)
+    assert waited <= reach, f"line {CE_LINE} scrubbed {waited} cycles after the reload, a pass from line 0 takes {reach}"
+    assert env.ram.read_weight(CE_LINE) == env.board.engine.wgt_ram[CE_LINE], "scrubbed line not written back"
+    records = await env.drain_log()
+    assert records == model_records(env, logged), f"records after the reload: {records}"
+    await expect_counters(env)
+    await env.write("IRQ_STATUS", error_irq)
+
+    seq = await run_frames(env, frames, seq)
+    network = [mask for mask, _ in env.board.history[-len(frames):] if not mask.fallback]
+    assert len(network) == len(frames), "fallback mask after the reload"
+    await expect_counters(env)
+    return seq
+
+
+# UNCORRECTABLE WEIGHT WORD
+@cocotb.test()
+async def scrub_ue_reported_once(dut):
+    """An uncorrectable word found by the scrubber is reported once and stops the scrubber; bypass
+    frames follow for several passes' time, and a good reload starts the scrubber again at line 0."""
+    frames = stimulus.features("tones_a")
+    image = stimulus.weights_image("a")
+    env = await start_env(dut, bound_cycles=3 * LOAD_CYCLES + 2 * PASS_CYCLES + 20 * (FRAME_CYCLES + WATCH_GAP))
+    error_irq = env.field("IRQ", "ERROR")
+    await env.write("IRQ_ENABLE", error_irq)
+    await env.write("SCRUB_INTERVAL", SCRUB_INTERVAL)
+    await env.load(image, expect_ok=True, scrub=True)
+    seq = await run_frames(env, frames[:4], FIRST_SEQ)
+    await clear_errors(env)
+
+    env.inject_weight(SCRUB_UE_LINE, double(1))
+    waited = await env.wait_interrupt(bound=PASS_CYCLES)
+    env.board.call("scrub", [SCRUB_UE_LINE])
+    env.board.settle()
+    env.log.info("uncorrectable word in line %d found by the scrubber after %d cycles", SCRUB_UE_LINE, waited)
+    records = await env.drain_log()
+    assert records == model_records(env), f"records on the interrupt: {records}"
+    await expect_counters(env)
+
+    seq, problems = await watch_stopped(env, frames[4 : 4 + WATCH_FRAMES], seq)
+    await reload_restarts_scrubber(env, image, frames[4 + WATCH_FRAMES : 8 + WATCH_FRAMES], seq)
+    env.check()
+    assert not problems, " | ".join(problems)
+
+
+@cocotb.test()
+async def stream_ue_reported_once(dut):
+    """An uncorrectable word hit by the weight stream aborts its frame and is reported once; the
+    scrubber, still enabled, stays stopped until a good reload, which starts it again at line 0."""
+    frames = stimulus.features("tones_b")
+    image = stimulus.weights_image("b")
+    env = await start_env(dut, bound_cycles=3 * LOAD_CYCLES + PASS_CYCLES + 20 * (FRAME_CYCLES + WATCH_GAP))
+    error_irq = env.field("IRQ", "ERROR")
+    await env.write("IRQ_ENABLE", error_irq)
+    await env.write("SCRUB_INTERVAL", SCRUB_INTERVAL)
+    await env.load(image, expect_ok=True, scrub=True)
+    seq = await run_frames(env, frames[:4], FIRST_SEQ)
+    await clear_errors(env)
+
+    # the scrubber must not reach the line before the stream does
+    await env.write("SCRUB_INTERVAL", SCRUB_PARKED)
+    env.inject_weight(STREAM_UE_LINE, double(2))
+    seq = await run_frames(env, frames[4:5], seq)
+    assert env.board.history[-1][0].fallback, "the frame with the uncorrectable weight word was not a fallback"
+    await env.wait_interrupt(bound=64)
+    records = await env.drain_log()
+    assert records == model_records(env), f"records on the interrupt: {records}"
+    await expect_counters(env)
+    await env.write("SCRUB_INTERVAL", SCRUB_INTERVAL)
+
+    seq, problems = await watch_stopped(env, frames[5 : 5 + WATCH_FRAMES], seq)
+    await reload_restarts_scrubber(env, image, frames[5 + WATCH_FRAMES : 9 + WATCH_FRAMES], seq)
+    env.check()
+    assert not problems, " | ".join(problems)
+
+
+# WRITE-BACK QUEUE FULL
+@cocotb.test()
+async def write_back_queue_full(dut):
+    """Corrected words in ten consecutive W_in lines overflow the write-back queue; every dropped line
+    is counted and left as it was, and the next scrub pass rewrites each one clean."""
+    frames = stimulus.features("tones_a")
+    image = stimulus.weights_image("a")
+    env = await start_env(dut, bound_cycles=LOAD_CYCLES + 2 * PASS_CYCLES + 8 * FRAME_CYCLES)
+    await env.load(image, expect_ok=True)
+    seq = await run_frames(env, frames[:2], FIRST_SEQ)
+    await clear_errors(env)
+
+    # the scrubber stays off until the frame has ended, so that only the stream corrects the lines
+    lines = list(range(WB_FIRST_LINE, WB_FIRST_LINE + WB_LINES))
+    clean = {line: env.board.engine.wgt_ram[line] for line in lines}
+    for index, line in enumerate(lines):
+        env.inject_weight(line, single(index % 4))
+    raw = {line: env.board.engine.wgt_ram[line] for line in lines}
+    seq = await run_frames(env, frames[2:3], seq)
+
+    rams = {line: env.ram.read_weight(line) for line in lines}
+    dropped = [line for line in lines if rams[line] != clean[line]]
+    wrong = [line for line in dropped if rams[line] != raw[line]]
+    env.board.call("drop_write_backs", dropped)
+    env.board.settle()
+    records = await env.drain_log()
+    lost = await env.read("LOG_LOST")
+    expected = model_records(env)
+    seen, differences = await env.compare_counters()
+    env.log.info("%d corrected lines in one command: %d written back, dropped %s, %d records kept, %d lost",
+                 len(lines), len(lines) - len(dropped), dropped, len(records), lost)
+    assert not wrong, f"lines {wrong} hold neither the clean nor the injected contents"
+    assert dropped, "no write-back was dropped, so the queue never overflowed"
+    assert not differences, f"event counters differ (seen, model): {differences}"
+    unexpected = collections.Counter(map(repr, records)) - collections.Counter(map(repr, expected))
+    assert not unexpected, f"records the model does not predict: {list(unexpected)}"
+    assert len(records) + lost == len(expected), f"{len(records)} records and {lost} lost, model {len(expected)}"
+
+    # the next pass, from line 0 where the load left the scrubber
+    logged = len(env.board.engine.log)
+    await env.set_scrub(True, interval=SCRUB_INTERVAL)
+    await env.cycles(PASS_CYCLES)
+    env.board.call("scrub")
+    env.board.settle()
+    unclean = [line for line in lines if env.ram.read_weight(line) != clean[line]]
+    assert not unclean, f"lines {unclean} not rewritten clean by the next scrub pass"
+    differ = [line for line in range(IMAGE_LINES) if env.ram.read_weight(line) != env.board.engine.wgt_ram[line]]
+    assert not differ, f"{len(differ)} image lines differ from the model after the pass, first {differ[0]}"
+    records = await env.drain_log()
+    assert records == model_records(env, logged), f"scrubber records: {records}"
+    assert await env.read("LOG_LOST") == lost
+    await expect_counters(env)
+
+    seq = await run_frames(env, frames[3:6], seq)
+    await expect_counters(env)
+    env.check()
