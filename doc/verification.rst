@@ -46,15 +46,27 @@ Test plan
        lane utilization, backpressure across frames, silent and short frames,
        stationary tone, a load region across a 4 KiB boundary
      - ``make test-top-test_top``
-   * - accuracy and recovery
-     - mask error against float32 on the tone-and-noise sets, recovery after a
-       KV and a weight error measured every frame
+   * - accuracy
+     - mask error against float32 on the tone-and-noise set b
      - ``make test-top-test_top_accuracy``
    * - recovery after single errors
-     - a CRC failure on reload, a deadline expiry, and uncorrectable KV words in
-       layers 2 and 3, each measured every frame against float32 for 100
-       frames and bit-exactly against the model
-     - ``make test-top-test_top_recovery``
+     - uncorrectable KV words in layers 0, 1, 2 and 3, an uncorrectable weight
+       word, a CRC failure on reload and a deadline expiry, each followed by
+       132 frames measured against float32 and bit-exactly against the model,
+       with the host reloading on the bypass interrupt. Every mask from the
+       128th frame after the error on must be within the accuracy target
+     - ``make test-top-test_top_recovery_kv_early``,
+       ``make test-top-test_top_recovery_kv_late``,
+       ``make test-top-test_top_recovery_reload``,
+       ``make test-top-test_top_recovery_deadline``
+   * - weight errors, reporting and repair
+     - an uncorrectable weight word found by the scrubber and one hit by the
+       stream, each reported once (one count, one record, one ERROR
+       interrupt) with the scrubber stopped for several passes and restarted
+       at line 0 by a good reload; ten corrected lines in one command that
+       overflow the write-back queue, with every dropped line rewritten by the
+       next scrub pass
+     - ``make test-top-test_top_weight_errors``
    * - errors
      - KV errors in closed, ping and pong pages (with commit and with abort),
        two errors in one line, weight errors in the stream and by the
