@@ -119,6 +119,7 @@ async def reload_restarts_scrubber(env, image, frames, seq):
     env.inject_weight(CE_LINE, single(2))
     reach = (CE_LINE + 1) * (SCRUB_INTERVAL + ENGINE_LINE_CYCLES)
     waited = await env.wait_interrupt(bound=PASS_CYCLES)
+    await env.cycles(2 * ENGINE_LINE_CYCLES)  # the count follows the decode, and the write comes after it
     env.board.call("scrub", [CE_LINE])
     env.board.settle()
     env.log.info("corrected word in line %d found %d cycles after the reload was seen complete", CE_LINE, waited)
@@ -226,8 +227,9 @@ async def write_back_queue_full(dut):
     lost = await env.read("LOG_LOST")
     expected = model_records(env)
     seen, differences = await env.compare_counters()
-    env.log.info("%d corrected lines in one command: %d written back, dropped %s, %d records kept, %d lost",
-                 len(lines), len(lines) - len(dropped), dropped, len(records), lost)
+    env.log.info("%d corrected lines in one command: %d written back, dropped %s, %d records kept (%s), %d lost",
+                 len(lines), len(lines) - len(dropped), dropped, len(records),
+                 [(record["kind"], record["where"]) for record in records], lost)
     assert not wrong, f"lines {wrong} hold neither the clean nor the injected contents"
     assert dropped, "no write-back was dropped, so the queue never overflowed"
     assert not differences, f"event counters differ (seen, model): {differences}"
