@@ -177,7 +177,9 @@ status of each test is in the known-issues list of the README.
      - The first uncorrectable word after a good load clears WEIGHTS_VALID,
        which stops the scrubber, and no further one is reported until a load
        with a matching CRC. The scrubber then starts again at line 0.
-     - ``test_top_review.weight_ue_reported_once``
+     - ``test_top_review.weight_ue_reported_once``;
+       ``test_top_weight_errors.scrub_ue_reported_once`` and
+       ``stream_ue_reported_once``
    * - D4
      - A weight command with more corrected lines than the four-entry
        write-back queue drops the extra write-backs (W_WB_DROP), so those
@@ -186,5 +188,4 @@ status of each test is in the known-issues list of the README.
      - No change to the RAM path. The scrubber corrects and writes back each
        such line when it next reaches it, and every stream read corrects and
        queues it again until then. The weight-store notes state this.
-     - reasoning on ``lntl_wmem_scrub`` only; no test fills the queue at the
-       top level yet
+     - ``test_top_weight_errors.write_back_queue_full``
