@@ -210,7 +210,9 @@ Abort and reset
 ``abort.abort`` stops both players, empties their pipelines, FIFOs and the key
 status queue, and frees the ``kvwr`` buffer. Pong writes already issued
 complete, which is harmless because the following skip releases the pong. A
-begin, commit, skip or frame-end step in progress runs to its end.
+begin, commit, skip or frame-end step in progress runs to its end. The page
+tables have no abort input, so a begin taken in the abort cycle, during the
+drain or after it runs its flush and page operations as in any other frame.
 ``abort.idle`` is high when no command, pass or frame-end work is in
 progress.
 
