@@ -211,8 +211,9 @@ Abort and reset
 status queue, and frees the ``kvwr`` buffer. Pong writes already issued
 complete, which is harmless because the following skip releases the pong. A
 begin, commit, skip or frame-end step in progress runs to its end. The page
-tables have no abort input, so a begin taken in the abort cycle, during the
-drain or after it runs its flush and page operations as in any other frame.
+tables have no abort input, so a begin that is taken in the abort cycle, runs
+its page operations through the drain, or is issued after the drain applies its
+flush as in any other frame.
 ``abort.idle`` is high when no command, pass or frame-end work is in
 progress.
 
