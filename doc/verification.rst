@@ -87,7 +87,9 @@ Test plan
    * - cover points
      - retirements with and without a spare and an empty pool, a KV
        write-back queue overflow, gaps of 1 and 32,767 and a backward step,
-       correctable and uncorrectable weight words in every layer
+       correctable and uncorrectable weight words in every layer, mask
+       TREADY held low while frames enter with both mask slots full, a reset
+       during a reload of good weights
      - ``make test-top-test_top_cover``
 
 Formal
@@ -161,14 +163,15 @@ is listed in ``dv/known_issues.txt`` as ``cover.NAME``.
 
    * - Cover points
      - Condition
-   * - ``g_kind[0..15].c_event``
-     - every event kind of the error table is counted once at least
-   * - ``g_layer[0..3].c_kv_ce``, ``c_kv_ue``, ``c_kv_retire``
-     - a KV record of that kind with that layer
-   * - ``g_layer[0..3].c_weight_ce``, ``c_weight_ue``
-     - a corrected or uncorrectable word in a weight line of that layer
-   * - ``g_layer[0..3].c_deadline``
-     - a deadline record with that layer
+   * - ``c_event_kv_ce`` to ``c_event_frame_bad``, one for each of the 16
+       event kinds
+     - the event is counted
+   * - ``c_kv_ce_L``, ``c_kv_ue_L``, ``c_kv_retire_L`` (L = 0 to 3)
+     - a KV record of that kind with layer L
+   * - ``c_weight_ce_L``, ``c_weight_ue_L``
+     - a corrected or uncorrectable word in a weight line of layer L
+   * - ``c_deadline_L``
+     - a deadline record with layer L
    * - ``c_gap_1``, ``c_gap_112``, ``c_gap_127``, ``c_gap_128``,
        ``c_gap_32767``, ``c_gap_backward``
      - a frame start with that gap, or with a backward step
@@ -194,6 +197,4 @@ The error kinds of the error table that belong to a layer (KV words, weight
 words in a stream and deadline expiry) are covered per layer. The others
 (loads, the scrubber, stray R beats and the sequence and framing events) have
 one point each. ``dv/top/test_top_cover.py`` holds the tests that reach the
-points that no other test reaches: a full pool with eight retirements into
-spares and one without, a write-back queue overflow, gaps of 1 and 32,767 and
-a backward step, and weight errors in every layer.
+points that no other test reaches.
