@@ -1,4 +1,4 @@
-// Two-stage linear to LNS8 converter: magnitude, then leading one and rounding.
+// Three-stage linear to LNS8 converter: magnitude, leading one, rounding.
 module lntl_lns8_log
   import lntl_pkg::*;
 #(
@@ -43,13 +43,14 @@ module lntl_lns8_log
     end
   end
 
-  // LEADING ONE AND ROUNDING
+  // LEADING ONE
   logic [LeadW-1:0] lead;
-  logic [MantW-1:0] mant;
-  logic [3:0] frac;
-  logic signed [LeadW:0] whole;
-  wide_exp_t exp;
-  logic zero;
+  logic norm_valid_q;
+  logic norm_zero_q;
+  logic norm_sign_q;
+  logic [LeadW-1:0] norm_lead_q;
+  logic [MantW-1:0] norm_mant_q;
+  logic [TagW-1:0] norm_tag_q;
 
   always_comb begin
     lead = '0;
@@ -60,10 +61,31 @@ module lntl_lns8_log
     end
   end
 
-  assign zero  = mag_q == '0;
-  assign mant  = MantW'((mag_q << (~lead)) >> (AccW - 1 - MantW));
-  assign frac  = round_frac(mant);
-  assign whole = $signed({1'b0, lead}) - (LeadW + 1)'(FracBits);
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      norm_valid_q <= 1'b0;
+    end else begin
+      norm_valid_q <= mag_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mag_valid_q) begin
+      norm_zero_q <= mag_q == '0;
+      norm_sign_q <= mag_sign_q;
+      norm_lead_q <= lead;
+      norm_mant_q <= MantW'((mag_q << (~lead)) >> (AccW - 1 - MantW));
+      norm_tag_q  <= mag_tag_q;
+    end
+  end
+
+  // ROUNDING
+  logic [3:0] frac;
+  logic signed [LeadW:0] whole;
+  wide_exp_t exp;
+
+  assign frac  = round_frac(norm_mant_q);
+  assign whole = $signed({1'b0, norm_lead_q}) - (LeadW + 1)'(FracBits);
   assign exp   = (wide_exp_t'(whole) <<< 3) + wide_exp_t'({1'b0, frac});
 
   // RESULT
@@ -71,17 +93,17 @@ module lntl_lns8_log
     if (!rst_ni || flush_i) begin
       valid_o <= 1'b0;
     end else begin
-      valid_o <= mag_valid_q;
+      valid_o <= norm_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (mag_valid_q) begin
-      zero_o <= zero;
-      sign_o <= mag_sign_q;
+    if (norm_valid_q) begin
+      zero_o <= norm_zero_q;
+      sign_o <= norm_sign_q;
       exp_o  <= exp;
-      code_o <= zero ? CodeZero : saturate(mag_sign_q, exp);
-      tag_o  <= mag_tag_q;
+      code_o <= norm_zero_q ? CodeZero : saturate(norm_sign_q, exp);
+      tag_o  <= norm_tag_q;
     end
   end
 
