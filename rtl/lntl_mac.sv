@@ -239,7 +239,28 @@ module lntl_mac
     end
   end
 
-  // STAGE 5: FINAL ADD
+  // STAGE 5: FINAL ADD, LOW HALF
+  // The pair is resolved in two halves, so that no stage holds a 32-bit carry chain.
+  localparam int unsigned HalfW = AccW / 2;
+
+  logic low_q;
+  logic [HalfW-1:0] acc_low_q;
+  logic acc_carry_q;
+  logic [HalfW-1:0] high_sum_q;
+  logic [HalfW-1:0] high_carry_q;
+  side_t low_side_q;
+
+  always_ff @(posedge clk_i) begin
+    if (s4_q.valid && s4_q.last) begin
+      {acc_carry_q, acc_low_q} <= (HalfW + 1)'(save_sum_q[HalfW-1:0])
+          + (HalfW + 1)'(save_carry_q[HalfW-1:0]);
+      high_sum_q <= save_sum_q[AccW-1:HalfW];
+      high_carry_q <= save_carry_q[AccW-1:HalfW];
+      low_side_q <= '{mode: s4_q.mode, fin: s4_q.fin, meta: s4_q.meta};
+    end
+  end
+
+  // STAGE 6: FINAL ADD, HIGH HALF
   acc_t  acc_q;
   logic  result_q;
   side_t result_side_q;
@@ -248,9 +269,9 @@ module lntl_mac
   assign result_tag = '{sum: acc_q, side: result_side_q};
 
   always_ff @(posedge clk_i) begin
-    if (s4_q.valid && s4_q.last) begin
-      acc_q <= save_sum_q + save_carry_q;
-      result_side_q <= '{mode: s4_q.mode, fin: s4_q.fin, meta: s4_q.meta};
+    if (low_q) begin
+      acc_q <= {high_sum_q + high_carry_q + HalfW'(acc_carry_q), acc_low_q};
+      result_side_q <= low_side_q;
     end
   end
 
@@ -261,13 +282,15 @@ module lntl_mac
       s2_q <= '0;
       s3_q <= '0;
       s4_q <= '0;
+      low_q <= 1'b0;
       result_q <= 1'b0;
     end else begin
       s1_q <= entry;
       s2_q <= s1_q;
       s3_q <= s2_q;
       s4_q <= s3_q;
-      result_q <= s4_q.valid && s4_q.last;
+      low_q <= s4_q.valid && s4_q.last;
+      result_q <= low_q;
     end
   end
 
