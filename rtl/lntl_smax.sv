@@ -259,6 +259,8 @@ module lntl_smax
   logic signed [WeightExpW-1:0] weight_exp;
   lns8_t weight;
   logic record_done;
+  logic [1:0] end_taken_q;  // block ends taken one and two cycles ago
+  logic merge_clash;
 
   // RECORD SELECT
   always_comb begin
@@ -272,37 +274,65 @@ module lntl_smax
     end
   end
 
-  assign value.ready = rst_ni && !abort.abort && record_done && credit_q != CreditW'(OutDepth);
-  assign value_take  = value.valid && value.ready;
-  assign value_end   = value.meta.block_last || value.meta.pass_last;
+  // A block end waits until the one before it is three cycles back, the time a merge of the
+  // head sums takes. Only blocks of one or two values can wait.
+  assign merge_clash = value_end && end_taken_q != '0;
+  assign value.ready = rst_ni && !abort.abort && record_done && !merge_clash
+      && credit_q != CreditW'(OutDepth);
+  assign value_take = value.valid && value.ready;
+  assign value_end = value.meta.block_last || value.meta.pass_last;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || abort.abort) begin
       value_read_q  <= '0;
       block_read_q  <= '0;
       block_first_q <= 1'b1;
-    end else if (value_take) begin
-      value_read_q  <= (value_read_q == EntryW'(Entries - 1)) ? '0 : value_read_q + 1'b1;
-      block_first_q <= value_end;
-      if (value_end) begin
-        block_read_q <= (block_read_q == RecordW'(Records - 1)) ? '0 : block_read_q + 1'b1;
+      end_taken_q   <= '0;
+    end else begin
+      end_taken_q <= {end_taken_q[0], value_take && value_end};
+      if (value_take) begin
+        value_read_q  <= (value_read_q == EntryW'(Entries - 1)) ? '0 : value_read_q + 1'b1;
+        block_first_q <= value_end;
+        if (value_end) begin
+          block_read_q <= (block_read_q == RecordW'(Records - 1)) ? '0 : block_read_q + 1'b1;
+        end
       end
     end
   end
 
-  // WEIGHT CODE
+  // RING READ
   // The ring and the records are not a power of two, so they are read through selects that
-  // cannot run past their end.
+  // cannot run past their end. The entry of the next value is read a cycle ahead. Its score
+  // was taken at least three cycles before the value can be, so the copy is never stale.
+  logic [EntryW-1:0] read_next;
+  acc_t read_score;
+  logic read_ok;
+  acc_t read_score_q;
+  logic read_ok_q;
+
   always_comb begin
-    entry_score = '0;
-    entry_ok = 1'b0;
+    read_next = value_read_q;
+    if (value_take) begin
+      read_next = (value_read_q == EntryW'(Entries - 1)) ? '0 : value_read_q + 1'b1;
+    end
+    read_score = '0;
+    read_ok = 1'b0;
     for (int index = 0; index < Entries; index++) begin
-      if (value_read_q == EntryW'(index)) begin
-        entry_score = entry_score_q[index];
-        entry_ok = entry_ok_q[index];
+      if (read_next == EntryW'(index)) begin
+        read_score = entry_score_q[index];
+        read_ok = entry_ok_q[index];
       end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    read_score_q <= read_score;
+    read_ok_q <= read_ok;
+  end
+
+  // WEIGHT CODE
+  assign entry_score = read_score_q;
+  assign entry_ok = read_ok_q;
 
   assign counted = entry_ok && value.meta.ok && record.peak_valid;
 
@@ -312,12 +342,11 @@ module lntl_smax
       entry_score[AccW-1:ScoreShift]
   )) - (PeakW + 1)'(record.peak) + (PeakW + 1)'(low[ScoreShift]);
   assign weight_exp = {high, low[ScoreShift-1:ScoreShift-3]};
-  assign weight = (!counted || weight_exp < WeightExpW'(-ExpSat)) ? CodeZero :
-      {1'b0, weight_exp[ExpW-1:0]};
 
   typedef struct packed {
     logic valid;
     logic block_first;
+    logic block_last;
     logic head_first;
     logic [ShiftW-1:0] shift;
     logic last;  // closes the head
@@ -332,20 +361,23 @@ module lntl_smax
   assign take_step = '{
           valid: value_take,
           block_first: block_first_q,
+          block_last: value_end,
           head_first: record.head_first,
           shift: record.shift,
           last: value.meta.pass_last,
           head: value.meta.head
       };
 
-  // STAGE 1: WEIGHT
-  lns8_t  weight_q;
+  // STAGE 1: WEIGHT EXPONENT
+  logic signed [WeightExpW-1:0] weight_exp_q;
+  logic counted_q;
   slice_t data_q;
 
   always_ff @(posedge clk_i) begin
     if (value_take) begin
-      weight_q <= weight;
-      data_q   <= value.data;
+      weight_exp_q <= weight_exp;
+      counted_q <= counted;
+      data_q <= value.data;
     end
   end
 
@@ -353,12 +385,15 @@ module lntl_smax
   lns8_t product_q[Lanes];
   lns8_t weight_d2_q;
 
+  assign weight = (!counted_q || weight_exp_q < WeightExpW'(-ExpSat)) ? CodeZero :
+      {1'b0, weight_exp_q[ExpW-1:0]};
+
   always_ff @(posedge clk_i) begin
     if (v1_q.valid) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        product_q[lane] <= mul(weight_q, data_q[lane*CodeW+:CodeW]);
+        product_q[lane] <= mul(weight, data_q[lane*CodeW+:CodeW]);
       end
-      weight_d2_q <= weight_q;
+      weight_d2_q <= weight;
     end
   end
 
@@ -408,36 +443,97 @@ module lntl_smax
     end
   end
 
-  // STAGE 4: RESCALE AND ACCUMULATE
+  // STAGE 4: BLOCK SUMS AND RESCALE
+  // Each block is summed from zero and then merged into the head sums. The sums wrap modulo
+  // 2^32 either way, so the result equals rescaling the head sums at the block's first value.
+  localparam int unsigned HalfW = AccW / 2;
+
+  acc_t block_num_q[Lanes];
+  acc_t block_den_q;
+  acc_t base_num_q[Lanes];
+  acc_t base_den_q;
   acc_t num_q[Lanes];
   acc_t den_q;
-  acc_t num_base[Lanes];
-  acc_t den_base;
-
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      num_base[lane] = num_q[lane];
-      if (v3_q.block_first && v3_q.head_first) begin
-        num_base[lane] = '0;
-      end else if (v3_q.block_first) begin
-        num_base[lane] = num_q[lane] >>> v3_q.shift;
-      end
-    end
-    den_base = den_q;
-    if (v3_q.block_first && v3_q.head_first) begin
-      den_base = '0;
-    end else if (v3_q.block_first) begin
-      den_base = den_q >>> v3_q.shift;
-    end
-  end
+  acc_t num_shifted[Lanes];
+  acc_t den_shifted;
 
   always_ff @(posedge clk_i) begin
     if (v3_q.valid) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        num_q[lane] <= num_base[lane] + num_term_q[lane] + AccW'(num_negative_q[lane]);
+        block_num_q[lane] <= (v3_q.block_first ? '0 : block_num_q[lane]) + num_term_q[lane]
+            + AccW'(num_negative_q[lane]);
       end
-      den_q <= den_base + AccW'(den_term_q);
+      block_den_q <= (v3_q.block_first ? '0 : block_den_q) + AccW'(den_term_q);
     end
+  end
+
+  // Block ends are three cycles apart at least, so the head sums hold the previous block's
+  // merge here. The shifts stand alone, because an unsigned zero beside them would make them
+  // logical.
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      num_shifted[lane] = num_q[lane] >>> v3_q.shift;
+    end
+    den_shifted = den_q >>> v3_q.shift;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (v3_q.valid && v3_q.block_last) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        base_num_q[lane] <= v3_q.head_first ? '0 : num_shifted[lane];
+      end
+      base_den_q <= v3_q.head_first ? '0 : den_shifted;
+    end
+  end
+
+  // STAGE 5: MERGE LOW HALVES
+  typedef struct packed {
+    logic valid;
+    logic last;  // closes the head
+    logic [HeadW-1:0] head;
+  } merge_t;
+
+  merge_t merge_q;
+  merge_t high_q;
+  logic [HalfW-1:0] num_low_q[Lanes];
+  logic [Lanes-1:0] num_carry_q;
+  logic [HalfW-1:0] block_num_high_q[Lanes];
+  logic [HalfW-1:0] den_low_q;
+  logic den_carry_q;
+  logic [HalfW-1:0] block_den_high_q;
+
+  always_ff @(posedge clk_i) begin
+    if (merge_q.valid) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        {num_carry_q[lane], num_low_q[lane]} <= (HalfW + 1)'(base_num_q[lane][HalfW-1:0])
+            + (HalfW + 1)'(block_num_q[lane][HalfW-1:0]);
+        block_num_high_q[lane] <= block_num_q[lane][AccW-1:HalfW];
+      end
+      {den_carry_q, den_low_q} <= (HalfW + 1)'(base_den_q[HalfW-1:0])
+          + (HalfW + 1)'(block_den_q[HalfW-1:0]);
+      block_den_high_q <= block_den_q[AccW-1:HalfW];
+    end
+  end
+
+  // STAGE 6: MERGE HIGH HALVES
+  logic [HalfW-1:0] num_high_q[Lanes];
+  logic [HalfW-1:0] den_high_q;
+
+  always_ff @(posedge clk_i) begin
+    if (high_q.valid) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        num_high_q[lane] <= base_num_q[lane][AccW-1:HalfW] + block_num_high_q[lane]
+            + HalfW'(num_carry_q[lane]);
+      end
+      den_high_q <= base_den_q[AccW-1:HalfW] + block_den_high_q + HalfW'(den_carry_q);
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      num_q[lane] = {num_high_q[lane], num_low_q[lane]};
+    end
+    den_q = {den_high_q, den_low_q};
   end
 
   // STAGE VALIDS
@@ -449,18 +545,22 @@ module lntl_smax
       v1_q <= '0;
       v2_q <= '0;
       v3_q <= '0;
+      merge_q <= '0;
+      high_q <= '0;
       sums_done_q <= 1'b0;
     end else begin
       v1_q <= take_step;
       v2_q <= v1_q;
       v3_q <= v2_q;
-      sums_done_q <= v3_q.valid && v3_q.last;
+      merge_q <= '{valid: v3_q.valid && v3_q.block_last, last: v3_q.last, head: v3_q.head};
+      high_q <= merge_q;
+      sums_done_q <= high_q.valid && high_q.last;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (v3_q.valid && v3_q.last) begin
-      sums_head_q <= v3_q.head;
+    if (high_q.valid && high_q.last) begin
+      sums_head_q <= high_q.head;
     end
   end
 
@@ -572,6 +672,7 @@ module lntl_smax
 
   // IDLE
   assign abort.idle = used_q == '0 && blocks_q == '0 && !in_block_q && !peak_in_valid_q
-      && !close_valid_q && !v1_q.valid && !v2_q.valid && !v3_q.valid && credit_q == '0;
+      && !close_valid_q && !v1_q.valid && !v2_q.valid && !v3_q.valid && !merge_q.valid
+      && !high_q.valid && credit_q == '0;
 
 endmodule

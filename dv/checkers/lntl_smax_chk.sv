@@ -248,6 +248,6 @@ bind lntl_smax lntl_smax_chk #(
     .blocks_q   (blocks_q),
     .credit_q   (credit_q),
     .out_count  (u_out_queue.count_q),
-    .den_write  (v3_q.valid),
+    .den_write  (high_q.valid),
     .den_q      (den_q)
 );
