@@ -4,7 +4,7 @@ Datapath
 The datapath is two units. ``lntl_mac`` computes LNS8 dot products, one
 16-byte operand pair a cycle, for the projections and for the attention
 scores. ``lntl_smax`` turns the scores of one head into softmax weights,
-accumulates the weighted values and divides. Both units share a two-stage
+accumulates the weighted values and divides. Both units share a three-stage
 linear-to-LNS8 converter (``lntl_lns8_log``), the lane table lookup
 (``lntl_lns8_lin``) and a flop result queue (``lntl_res_fifo``).
 
@@ -40,12 +40,17 @@ free. Earlier beats of a dot product need no credit.
    * - 4, carry-save accumulate
      - the running sum is kept as a sum and carry pair and a 4:2 compressor
        adds the beat into it, so the accumulation loop has no carry chain
-   * - 5, final add
-     - one 32-bit add of the pair when the beat closes a dot product
+   * - 5, final add, low half
+     - the low 16 bits of the pair are added when the beat closes a dot
+       product, and the carry is kept
+   * - 6, final add, high half
+     - the high 16 bits are added with the carry
    * - converter 1
      - sign and magnitude of the 32-bit sum
    * - converter 2
-     - leading one, the 16 bits below it against ``ROUND_TABLE``, saturation
+     - leading one, and the 16 bits below it moved to the top
+   * - converter 3
+     - the 16 bits against ``ROUND_TABLE``, exponent, saturation
 
 All words are 32 bits wide from stage 2 on, so the modular sums are exact
 for any dot product that fits the accumulator. No stage holds more than one
@@ -90,25 +95,38 @@ A value half-line is taken when the record of its block is complete and the
 output queue has a free credit. Values follow the scores in the same order
 and with the same tags.
 
+The sums wrap modulo 2^32, so adding a block to the shifted head sums gives
+the same bits as shifting at the block's first value and adding term by
+term. The merge takes two cycles and the next block's shift reads its
+result, so block ends must be at least three cycles apart. A value that
+closes a block is therefore held while a block end was taken in either of
+the two cycles before. Only blocks of one or two values can be held, for
+one or two cycles.
+
 .. list-table::
    :header-rows: 1
 
    * - Stage
      - Work
-   * - 1, weight
-     - p = ``weight_code(score, peak)``. The exponent is
+   * - 1, weight exponent
+     - the exponent of p = ``weight_code(score, peak)`` is
        (score - m 2^18 + 2^14) >> 15, computed as one 16-bit subtract on the
-       bits above 18 with the carry out of the low bits. An entry counts only
-       if the key and the value are ``ok``, otherwise p is the zero code
+       bits above 18 with the carry out of the low bits
    * - 2, weighted values
-     - ``mul(p, v[j])`` on 16 lanes
+     - p becomes the zero code when its exponent is below -63 or when the key
+       or the value is not ``ok``, then ``mul(p, v[j])`` on 16 lanes
    * - 3, table and shift
      - ``lin`` of the 16 products and of p
-   * - 4, rescale and accumulate
-     - at the first value of a block, N[j] and D are shifted right
-       (arithmetic) by the block's shift, or cleared if the block opens a
-       head, then the new terms are added
-   * - converter 1 and 2
+   * - 4, block sums and rescale
+     - the terms of a block are summed from zero. At the block's last value
+       the head sums N[j] and D are shifted right (arithmetic) by the
+       block's shift, or cleared if the block opens a head
+   * - 5, merge low halves
+     - the low 16 bits of the shifted head sums and the block sums are added,
+       and the carries are kept
+   * - 6, merge high halves
+     - the high 16 bits are added with the carries
+   * - converter 1 to 3
      - the wide, unsaturated exponents of N[j] and D, 17 converters in
        parallel
    * - divide
@@ -124,17 +142,17 @@ Latencies
    * - Path
      - Cycles
    * - MAC operand pair taken to its result valid at ``proj`` or ``score``
-     - 8
+     - 10
    * - last score of a block taken to the first value of the block taken
      - 3
    * - value with ``pass_last`` taken to ``ovec.valid``
-     - 7
+     - 10
 
 The MAC queues hold 16 results, so one score a cycle is sustained while the
 consumer keeps ``ready`` high. The softmax output queue holds four heads.
 
 Note that the V stream must be able to run behind the K stream. The values of
-a block can only be taken about 11 cycles after the block's last key beat
+a block can only be taken about 13 cycles after the block's last key beat
 entered the MAC, and the score ring lets the K stream run up to two blocks
 ahead of the values.
 
