@@ -5,6 +5,7 @@ lntl_kv_if.sv
 lntl_ovec_if.sv
 lntl_abort_if.sv
 lntl_res_fifo.sv
+lntl_csa_tree.sv
 lntl_lns8_lin.sv
 lntl_lns8_log.sv
 lntl_smax.sv

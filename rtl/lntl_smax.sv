@@ -444,12 +444,15 @@ module lntl_smax
   end
 
   // STAGE 4: BLOCK SUMS AND RESCALE
-  // Each block is summed from zero and then merged into the head sums. The sums wrap modulo
-  // 2^32 either way, so the result equals rescaling the head sums at the block's first value.
+  // Each block is summed from zero in carry-save form and then merged into the head sums. The
+  // sums wrap modulo 2^32 either way, so the result equals rescaling the head sums at the
+  // block's first value.
   localparam int unsigned HalfW = AccW / 2;
 
-  acc_t block_num_q[Lanes];
-  acc_t block_den_q;
+  logic [AccW-1:0] block_num_sum_q[Lanes];
+  logic [AccW-1:0] block_num_carry_q[Lanes];
+  logic [AccW-1:0] block_den_sum_q;
+  logic [AccW-1:0] block_den_carry_q;
   acc_t base_num_q[Lanes];
   acc_t base_den_q;
   acc_t num_q[Lanes];
@@ -457,13 +460,54 @@ module lntl_smax
   acc_t num_shifted[Lanes];
   acc_t den_shifted;
 
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_block_num
+    logic [AccW-1:0] operand[4];
+    logic [AccW-1:0] sum;
+    logic [AccW-1:0] carry;
+
+    assign operand[0] = v3_q.block_first ? '0 : block_num_sum_q[lane];
+    assign operand[1] = v3_q.block_first ? '0 : block_num_carry_q[lane];
+    assign operand[2] = num_term_q[lane];
+    assign operand[3] = AccW'(num_negative_q[lane]);
+
+    lntl_csa_tree #(
+        .Inputs(4),
+        .Width (AccW)
+    ) u_save (
+        .operand_i(operand),
+        .sum_o    (sum),
+        .carry_o  (carry)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (v3_q.valid) begin
+        block_num_sum_q[lane]   <= sum;
+        block_num_carry_q[lane] <= carry;
+      end
+    end
+  end
+
+  logic [AccW-1:0] block_den_in[3];
+  logic [AccW-1:0] block_den_sum;
+  logic [AccW-1:0] block_den_carry;
+
+  assign block_den_in[0] = v3_q.block_first ? '0 : block_den_sum_q;
+  assign block_den_in[1] = v3_q.block_first ? '0 : block_den_carry_q;
+  assign block_den_in[2] = AccW'(den_term_q);
+
+  lntl_csa_tree #(
+      .Inputs(3),
+      .Width (AccW)
+  ) u_den_save (
+      .operand_i(block_den_in),
+      .sum_o    (block_den_sum),
+      .carry_o  (block_den_carry)
+  );
+
   always_ff @(posedge clk_i) begin
     if (v3_q.valid) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        block_num_q[lane] <= (v3_q.block_first ? '0 : block_num_q[lane]) + num_term_q[lane]
-            + AccW'(num_negative_q[lane]);
-      end
-      block_den_q <= (v3_q.block_first ? '0 : block_den_q) + AccW'(den_term_q);
+      block_den_sum_q   <= block_den_sum;
+      block_den_carry_q <= block_den_carry;
     end
   end
 
@@ -487,6 +531,7 @@ module lntl_smax
   end
 
   // STAGE 5: MERGE LOW HALVES
+  // The base and the block's pair are reduced to one pair, whose low halves are added here.
   typedef struct packed {
     logic valid;
     logic last;  // closes the head
@@ -497,21 +542,64 @@ module lntl_smax
   merge_t high_q;
   logic [HalfW-1:0] num_low_q[Lanes];
   logic [Lanes-1:0] num_carry_q;
-  logic [HalfW-1:0] block_num_high_q[Lanes];
+  logic [HalfW-1:0] num_pair_sum_q[Lanes];
+  logic [HalfW-1:0] num_pair_carry_q[Lanes];
   logic [HalfW-1:0] den_low_q;
   logic den_carry_q;
-  logic [HalfW-1:0] block_den_high_q;
+  logic [HalfW-1:0] den_pair_sum_q;
+  logic [HalfW-1:0] den_pair_carry_q;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_merge_num
+    logic [AccW-1:0] operand[3];
+    logic [AccW-1:0] sum;
+    logic [AccW-1:0] carry;
+
+    assign operand[0] = base_num_q[lane];
+    assign operand[1] = block_num_sum_q[lane];
+    assign operand[2] = block_num_carry_q[lane];
+
+    lntl_csa_tree #(
+        .Inputs(3),
+        .Width (AccW)
+    ) u_merge (
+        .operand_i(operand),
+        .sum_o    (sum),
+        .carry_o  (carry)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (merge_q.valid) begin
+        {num_carry_q[lane], num_low_q[lane]} <= (HalfW + 1)'(sum[HalfW-1:0])
+            + (HalfW + 1)'(carry[HalfW-1:0]);
+        num_pair_sum_q[lane] <= sum[AccW-1:HalfW];
+        num_pair_carry_q[lane] <= carry[AccW-1:HalfW];
+      end
+    end
+  end
+
+  logic [AccW-1:0] merge_den_in[3];
+  logic [AccW-1:0] merge_den_sum;
+  logic [AccW-1:0] merge_den_carry;
+
+  assign merge_den_in[0] = base_den_q;
+  assign merge_den_in[1] = block_den_sum_q;
+  assign merge_den_in[2] = block_den_carry_q;
+
+  lntl_csa_tree #(
+      .Inputs(3),
+      .Width (AccW)
+  ) u_den_merge (
+      .operand_i(merge_den_in),
+      .sum_o    (merge_den_sum),
+      .carry_o  (merge_den_carry)
+  );
 
   always_ff @(posedge clk_i) begin
     if (merge_q.valid) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        {num_carry_q[lane], num_low_q[lane]} <= (HalfW + 1)'(base_num_q[lane][HalfW-1:0])
-            + (HalfW + 1)'(block_num_q[lane][HalfW-1:0]);
-        block_num_high_q[lane] <= block_num_q[lane][AccW-1:HalfW];
-      end
-      {den_carry_q, den_low_q} <= (HalfW + 1)'(base_den_q[HalfW-1:0])
-          + (HalfW + 1)'(block_den_q[HalfW-1:0]);
-      block_den_high_q <= block_den_q[AccW-1:HalfW];
+      {den_carry_q, den_low_q} <= (HalfW + 1)'(merge_den_sum[HalfW-1:0])
+          + (HalfW + 1)'(merge_den_carry[HalfW-1:0]);
+      den_pair_sum_q <= merge_den_sum[AccW-1:HalfW];
+      den_pair_carry_q <= merge_den_carry[AccW-1:HalfW];
     end
   end
 
@@ -522,10 +610,10 @@ module lntl_smax
   always_ff @(posedge clk_i) begin
     if (high_q.valid) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        num_high_q[lane] <= base_num_q[lane][AccW-1:HalfW] + block_num_high_q[lane]
+        num_high_q[lane] <= num_pair_sum_q[lane] + num_pair_carry_q[lane]
             + HalfW'(num_carry_q[lane]);
       end
-      den_high_q <= base_den_q[AccW-1:HalfW] + block_den_high_q + HalfW'(den_carry_q);
+      den_high_q <= den_pair_sum_q + den_pair_carry_q + HalfW'(den_carry_q);
     end
   end
 
