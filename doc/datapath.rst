@@ -118,12 +118,13 @@ one or two cycles.
    * - 3, table and shift
      - ``lin`` of the 16 products and of p
    * - 4, block sums and rescale
-     - the terms of a block are summed from zero. At the block's last value
-       the head sums N[j] and D are shifted right (arithmetic) by the
-       block's shift, or cleared if the block opens a head
+     - the terms of a block are summed from zero as a sum and carry pair, so
+       the loop has no carry chain. At the block's last value the head sums
+       N[j] and D are shifted right (arithmetic) by the block's shift, or
+       cleared if the block opens a head
    * - 5, merge low halves
-     - the low 16 bits of the shifted head sums and the block sums are added,
-       and the carries are kept
+     - the shifted head sums and the block's pair are reduced to one pair,
+       whose low 16 bits are added. The carries are kept
    * - 6, merge high halves
      - the high 16 bits are added with the carries
    * - converter 1 to 3
