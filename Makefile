@@ -14,7 +14,7 @@ SIM_TOP_BENCH := lntl_attn_tb  # clock generated in the simulator, about twice a
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
 
-.PHONY: flow-home ci formal mutants lint lint-verilator lint-slang elab synth coverage test test-model test-units test-top \
+.PHONY: flow-home ci formal mutants lint lint-verilator lint-slang elab synth gls coverage test test-model test-units test-top \
         $(addprefix test-unit-,$(UNIT_BENCHES)) $(addprefix test-top-,$(TOP_MODULES)) clean
 
 ci: lint test elab formal mutants
@@ -45,6 +45,12 @@ elab: flow-home $(BUILD)/elab.f
 # SYNTHESIS
 synth: flow-home
 	$(SYNTH_CMD)
+
+# GATE-LEVEL SIMULATION
+# The netlist of the last synthesis run, started from X: the reset check, then one top-level test
+# with a full window (GLS_STEP=reset or test runs one of them). Not part of CI.
+gls: flow-home
+	$(GLS_CMD)
 
 # TESTS
 test: test-model test-units test-top

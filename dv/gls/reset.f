@@ -1,0 +1,2 @@
+-F ../sim/macros.f
+lntl_gls_reset_tb.sv
