@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
-# Gate-level simulation of the synthesized netlist on the simulator (Poppy), four states, every
-# register and RAM word starting at X: the reset check, then the cocotb test with a full window.
-# usage: run_gls.sh BUILD_DIR NETLIST CELL_DIR [reset|test|all] [extra simulator words...]
+# Gate-level simulation of the synthesized netlist with the project's RAM models, on the simulator
+# (Poppy): the reset check in four states with every register and RAM word at X, then the cocotb
+# test with a full window in Poppy's compiled two-state mode from a random start state. The
+# four-state run managed under 25 cycles a second with cocotb, the compiled one about 1,400.
+# usage: run_gls.sh BUILD_DIR NETLIST CELL_DIR [reset|test|all]
 set -euo pipefail
 build=$1
 netlist=$2
 cells=$3
 step=${4:-all}
-shift $(( $# < 4 ? $# : 4 ))
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 
@@ -15,26 +16,39 @@ if [ ! -f "$netlist" ]; then
   echo "FAIL: no netlist at $netlist (run make synth first)" >&2
   exit 1
 fi
-cell_files=()
-for pattern in "asap7sc7p5t_*_RVT_*.v" "empty.v"; do
-  found=$(compgen -G "$cells/$pattern" || true)
-  if [ -z "$found" ]; then
-    echo "FAIL: no cell models $cells/$pattern" >&2
-    exit 1
-  fi
-  while read -r file; do cell_files+=("$file"); done <<< "$found"
-done
+
+# Cell models: the kit's RVT files in four states. The compiled mode takes no UDP tables, so
+# there the flow's own models of the three DFFHQN flip-flops stand in for the sequential file;
+# a netlist with any other sequential cell does not build.
+cell_models() {
+  local patterns=("$@")
+  local found
+  for pattern in "${patterns[@]}"; do
+    found=$(compgen -G "$cells/$pattern" || true)
+    if [ -z "$found" ]; then
+      echo "FAIL: no cell models $cells/$pattern" >&2
+      return 1
+    fi
+    echo "$found"
+  done
+}
+mapfile -t four_state_cells < <(cell_models "asap7sc7p5t_*_RVT_*.v" "empty.v")
+mapfile -t compiled_cells < <(cell_models "asap7sc7p5t_AO_RVT_*.v" "asap7sc7p5t_INVBUF_RVT_*.v" \
+  "asap7sc7p5t_OA_RVT_*.v" "asap7sc7p5t_SIMPLE_RVT_*.v" "dff.v" "empty.v")
+if [ ${#four_state_cells[@]} -lt 6 ] || [ ${#compiled_cells[@]} -lt 6 ]; then
+  echo "FAIL: cell models missing in $cells" >&2
+  exit 1
+fi
 
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
-gate_words=(-nospecify --timescale 1ns/1ps --seed 1 "${cell_files[@]}" "$netlist")
 
 # RESET FROM X
 if [ "$step" = reset ] || [ "$step" = all ]; then
   start=$(date +%s)
   set +e
-  poppy sim "${gate_words[@]}" -F "$root/dv/gls/reset.f" --top lntl_gls_reset_tb "$@" \
-    > "$build/reset.log" 2>&1
+  poppy sim -nospecify --timescale 1ns/1ps --seed 1 "${four_state_cells[@]}" "$netlist" \
+    -F "$root/dv/gls/reset.f" --top lntl_gls_reset_tb > "$build/reset.log" 2>&1
   status=$?
   set -e
   tail -n 20 "$build/reset.log"
@@ -46,25 +60,45 @@ if [ "$step" = reset ] || [ "$step" = all ]; then
 fi
 
 # TOP-LEVEL TEST
+# The netlist is the top, so cocotb drives the clock.
 if [ "$step" = test ] || [ "$step" = all ]; then
-  rm -f "$build/results.xml"
-  vpi=$(cocotb-config --lib-name-path vpi icarus)
+  rm -rf "$build/obj" "$build/results.xml"
+  libdir=$(python3 -m cocotb_tools.config --lib-dir)
+  harness=$(python3 -m cocotb_tools.config --share)/lib/verilator/verilator.cpp
+  start=$(date +%s)
+  poppy verilate -cc --exe -Mdir "$build/obj" --top-module lntl_attn --timescale-override 1ns/1ps \
+    --vpi --public-flat-rw --prefix Vtop -o Vtop \
+    -LDFLAGS "-Wl,-rpath,$libdir -L$libdir -lcocotbvpi_verilator" \
+    --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
+    "${compiled_cells[@]}" "$netlist" -F "$root/dv/sim/macros.f" "$harness" \
+    > "$build/build.log" 2>&1 || { tail -n 40 "$build/build.log"; echo "FAIL: build" >&2; exit 1; }
+  if grep -q "stepped down" "$build/build.log"; then
+    cat "$build/build.log"
+    echo "FAIL: the build fell back to the slow form" >&2
+    exit 1
+  fi
+  make -s -C "$build/obj" -j 4 -f Vtop.mk >> "$build/build.log" 2>&1 \
+    || { tail -n 40 "$build/build.log"; echo "FAIL: build" >&2; exit 1; }
+  built=$(date +%s)
+
   export COCOTB_TEST_MODULES=test_gls
-  export COCOTB_TOPLEVEL=lntl_attn_tb
+  export COCOTB_TOPLEVEL=lntl_attn
   export COCOTB_RESULTS_FILE=$build/results.xml
   export PYGPI_PYTHON_BIN=$(cocotb-config --python-bin)
   export GPI_USERS="$(cocotb-config --libpython);$(python3 -m cocotb_tools.config --pygpi-entry-point)"
   export PYTHONPATH=$root/dv/gls:$root/dv/model:$root/dv/lib${PYTHONPATH:+:$PYTHONPATH}
   export COCOTB_RANDOM_SEED=${COCOTB_RANDOM_SEED:-1}
-  start=$(date +%s)
+  seed=${SIM_SEED:-1}
   cd "$build"
   set +e
-  poppy sim "${gate_words[@]}" -F "$root/dv/gls/gls.f" --top lntl_attn_tb -vpi "$vpi" "$@" \
-    > "$build/sim.log" 2>&1
+  "$build/obj/Vtop" +verilator+rand+reset+2 +verilator+seed+"$seed" > "$build/sim.log" 2>&1
   status=$?
   set -e
   tail -n 30 "$build/sim.log"
-  echo "top-level test: simulator status $status, $(( $(date +%s) - start )) s"
-  python3 "$root/dv/check_results.py" "$build/results.xml" "$root/dv/known_issues.txt"
+  echo "top-level test: build $((built - start)) s, run $(( $(date +%s) - built )) s, status $status"
+  if [ $status -ne 0 ]; then
+    echo "FAIL: the simulation exited with status $status" >&2
+  fi
+  python3 "$root/dv/check_results.py" "$build/results.xml" "$root/dv/known_issues.txt" || status=1
   exit $status
 fi
