@@ -361,5 +361,5 @@ Budgets
 - Storage is 56 macros (28 pairs of fakeram7_256x256 and fakeram7_256x32): 18
   weight banks and 5 K and 5 V banks.
 - At 1,876 ps a pipeline stage holds at most one 32-bit carry-propagate add.
-  The LNS8 output converter takes two stages, ECC decode one stage after the
-  macro register, and the 64-bit CRC-32 one stage.
+  The LNS8 output converter takes three stages, ECC decode one stage after
+  the macro register, and the 64-bit CRC-32 one stage.
