@@ -540,3 +540,37 @@ async def test_score_rate_full_window(dut):
     dut._log.info("%d scores taken in %d cycles", len(cycles), span)
     await bench.finish()
     assert span <= len(cycles) + 8, f"{len(cycles)} scores took {span} cycles"
+
+
+@cocotb.test()
+async def test_short_blocks(dut):
+    """Blocks of one and two entries back to back under rising peaks: block ends stay three cycles apart."""
+    bench = SmaxBench(dut, 1009)
+    await bench.start()
+    rng = bench.rng
+    start = len(bench.value.accepted)
+    ends = []
+    for round_index in range(6):
+        for head in range(4):
+            base = rng.randint(-(1 << 27), 0)
+            step = rng.choice((1 << 18, 1 << 19, 1 << 22, 1 << 24))
+            blocks = []
+            for index in range(rng.randint(3, 12)):
+                size = rng.choice((1, 1, 2))
+                scores = [base + index * step + rng.randint(0, 1 << 17) for _ in range(size)]
+                blocks.append([Entry(slot, s, rng.random() < 0.9, random_value(rng), rng.random() < 0.9)
+                               for slot, s in enumerate(scores)])
+            blocks[-1][-1].key_ok = blocks[-1][-1].value_ok = True
+            blocks[-1][-1].own = True
+            for block in blocks:
+                ends.extend([False] * (len(block) - 1) + [True])
+            bench.head_pass(head, blocks)
+    await bench.drain()
+    cycles = bench.value.accepted[start:]
+    end_cycles = [cycle for cycle, end in zip(cycles, ends) if end]
+    gaps = [later - earlier for earlier, later in zip(end_cycles, end_cycles[1:])]
+    dut._log.info("%d values in %d blocks taken in %d cycles, closest block ends %d cycles apart",
+                  len(cycles), len(end_cycles), cycles[-1] - cycles[0] + 1, min(gaps))
+    await bench.finish()
+    assert min(gaps) >= 3, f"block ends taken {min(gaps)} cycles apart"
+    assert cycles[-1] - cycles[0] + 1 <= 3 * len(end_cycles) + 8, "values held longer than the merge needs"
