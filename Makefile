@@ -82,10 +82,21 @@ coverage:
 	exit $$status
 
 # FORMAL
-formal:
+# Every task is a run of its own, so that make -j can run them side by side. A task that is not
+# proved, or a cover that is not reached, ends with a non-zero status and fails the target.
+FORMAL_KVPAGE_TASKS := pool exclusive window begin drain bmc cover
+FORMAL_TABLE_TASKS := prove cover
+FORMAL_POST_TASKS := prove cover
+FORMAL_RUNS := $(addprefix kvpage-,$(FORMAL_KVPAGE_TASKS)) $(addprefix table-,$(FORMAL_TABLE_TASKS)) \
+               $(addprefix post_mask-,$(FORMAL_POST_TASKS))
+
+.PHONY: $(addprefix formal-,$(FORMAL_RUNS))
+
+formal: $(addprefix formal-,$(FORMAL_RUNS))
+
+$(addprefix formal-,$(FORMAL_RUNS)): formal-%:
 	mkdir -p $(BUILD)/formal
-	cd dv/formal && sby -f -d $(BUILD)/formal/kvpage_prove kvpage.sby prove
-	cd dv/formal && sby -f -d $(BUILD)/formal/kvpage_cover kvpage.sby cover
+	cd dv/formal && sby -f -d $(BUILD)/formal/$* $(firstword $(subst -, ,$*)).sby $(lastword $(subst -, ,$*))
 
 # MUTANTS (deliberate test bugs, each applied to a copy)
 MUTANT_UNITS ?=
