@@ -71,7 +71,13 @@ module lntl_kvpage_chk
     input logic [       4:0]                key_fifo_count,
     input logic [       4:0]                value_fifo_count,
     input logic [       4:0]                event_count,
-    input logic [       3:0]                writeback_count
+    input logic [       3:0]                writeback_count,
+
+    // PAGE OPERATIONS AND BAD PAGES
+    input logic [LayerW-1:0]   table_layer,
+    input logic                page_release,
+    input logic [NumPages-1:0] bad,
+    input logic [NumPages-1:0] bad_set
 );
 
   localparam int unsigned LinesPerHead = PageLines / Heads;
@@ -341,6 +347,106 @@ module lntl_kvpage_chk
       begin_accept |-> ##[1:BeginBound] table_idle)
   else $error("begin took more than %0d cycles", BeginBound);
 
+  // BOUNDS SHARED WITH THE FORMAL HARNESS
+  // A close that keeps the ping shows as a longer closed list in the next cycle, still inside the
+  // layer's steps.
+  localparam int unsigned LayerOpsBound = WindowLen + 2;
+  localparam int unsigned DrainBase = 10;
+  localparam int unsigned DrainPerWriteback = 5;
+  localparam int unsigned DrainPerBadPage = 72;
+  localparam int unsigned AbortBound = DrainBase + DrainPerWriteback * 8 +
+      DrainPerBadPage * NumPages;
+
+  logic [NumLayers-1:0][CountW-1:0] count_q;
+  logic [LayerW-1:0] table_layer_q;
+  logic in_begin_q;
+  logic [7:0] layer_ops_q;
+  logic [7:0] layer_ops;
+  logic appended;
+
+  always_comb begin
+    appended = 1'b0;
+    for (int l = 0; l < NumLayers; l++) begin
+      appended = appended || closed_count[l] > count_q[l];
+    end
+  end
+
+  assign layer_ops = ((table_layer != table_layer_q) ? 8'd0 : layer_ops_q) + 8'(page_release) +
+      8'(alloc) + 8'(appended);
+
+  always_ff @(posedge clk_i) begin
+    count_q <= closed_count;
+    table_layer_q <= table_layer;
+    if (!rst_ni) begin
+      in_begin_q  <= 1'b0;
+      layer_ops_q <= '0;
+    end else if (begin_accept) begin
+      in_begin_q  <= 1'b1;
+      layer_ops_q <= '0;
+    end else if (in_begin_q && !table_idle) begin
+      layer_ops_q <= layer_ops;
+    end else begin
+      in_begin_q <= 1'b0;
+    end
+  end
+
+  a_begin_layer_ops :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      in_begin_q && !table_idle |-> layer_ops <= 8'(LayerOpsBound))
+  else $error("a begin did more than %0d page operations in one layer", LayerOpsBound);
+
+  // The frame-end budget grows by one bad page for every page that turns bad during the work.
+  logic [15:0] drain_cycles_q;
+  logic [15:0] drain_budget_q;
+  logic [15:0] new_bad;
+
+  always_comb begin
+    new_bad = '0;
+    for (int p = 0; p < NumPages; p++) begin
+      new_bad = new_bad + 16'(bad_set[p] && !bad[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      drain_cycles_q <= '0;
+      drain_budget_q <= '0;
+    end else if (end_accept) begin
+      drain_cycles_q <= 16'd1;
+      drain_budget_q <= 16'(DrainBase) + 16'(DrainPerWriteback) * 16'(writeback_count) +
+          16'(DrainPerBadPage) * (16'($countones(bad)) + new_bad);
+    end else if (drain_cycles_q != '0 && !idle) begin
+      drain_cycles_q <= drain_cycles_q + 16'd1;
+      drain_budget_q <= drain_budget_q + 16'(DrainPerBadPage) * new_bad;
+    end else begin
+      drain_cycles_q <= '0;
+    end
+  end
+
+  a_frame_end_bound :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      drain_cycles_q != '0 && !idle |-> drain_cycles_q < drain_budget_q)
+  else $error("frame-end work ran past 10 + 5 Q + 72 B cycles");
+
+  logic [15:0] abort_cycles_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      abort_cycles_q <= '0;
+    end else if (abort && !idle && abort_cycles_q == '0) begin
+      abort_cycles_q <= 16'd1;
+    end else if (abort_cycles_q != '0 && !idle) begin
+      abort_cycles_q <= abort_cycles_q + 16'd1;
+    end else begin
+      abort_cycles_q <= '0;
+    end
+  end
+
+  a_abort_idle_bound :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      abort_cycles_q != '0 && !idle |-> abort_cycles_q < 16'(AbortBound))
+  else $error("KV cache not idle %0d cycles after an abort", AbortBound);
+
 endmodule
 
 bind lntl_kvpage lntl_kvpage_chk #(
@@ -402,5 +508,9 @@ bind lntl_kvpage lntl_kvpage_chk #(
     .key_fifo_count  (5'(u_key_pass.fifo_count_q)),
     .value_fifo_count(5'(u_value_pass.fifo_count_q)),
     .event_count     (5'(u_event.count_q)),
-    .writeback_count (4'(u_repair.queue_count_q))
+    .writeback_count (4'(u_repair.queue_count_q)),
+    .table_layer     (u_table.layer_q),
+    .page_release    (u_table.release_en),
+    .bad             (bad),
+    .bad_set         (bad_set)
 );

@@ -42,7 +42,13 @@ module lntl_post_chk
 
     // INTERNAL
     input logic [1:0] act_count,
-    input logic [2:0] dest_count
+    input logic [2:0] dest_count,
+
+    // MASK SLOTS
+    input logic [1:0] slot_state_0,
+    input logic [1:0] slot_state_1,
+    input logic       slot_write_ptr,
+    input logic       slot_reserved
 );
 
   // SLOT MODEL
@@ -240,6 +246,58 @@ module lntl_post_chk
   assert property (@(posedge clk_i) disable iff (!checks_on) act_valid |-> act_count != '0)
   else $error("operand slice with no command queued");
 
+  // MASK ORDER
+  // Each reserved frame leaves once, oldest first, with the fallback flag of its last mask command.
+  localparam logic [1:0] SlotFull = 2'd2;  // slot state encoding of the mask unit
+
+  logic [1:0] full_q;
+  logic [1:0] fallback_q;
+  logic fallback_staged_q;
+  logic mask_start;
+  logic slot_write_full;
+
+  assign mask_start = cmd_valid && cmd_ready && cmd.op == PostMask;
+  assign slot_write_full =
+      (reserve && (slot_write_ptr ? slot_state_1 : slot_state_0) == SlotFull) ||
+      (mask_start && (slot_reserved ? slot_state_1 : slot_state_0) == SlotFull);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      full_q <= '0;
+      fallback_q <= '0;
+      fallback_staged_q <= 1'b0;
+    end else begin
+      if (mask_start) begin
+        fallback_staged_q <= cmd.fallback;
+      end
+      if (handoff) begin
+        full_q[!write_q] <= 1'b1;
+        fallback_q[!write_q] <= fallback_staged_q;
+      end
+      if (frame_out) begin
+        full_q[read_q] <= 1'b0;
+      end
+    end
+  end
+
+  a_mask_start_open :
+  assert property (@(posedge clk_i) disable iff (!checks_on) mask_start |-> open_q && !reserve)
+  else $error("mask command outside the reserved frame");
+
+  a_slot_not_overwritten :
+  assert property (@(posedge clk_i) disable iff (!checks_on) !slot_write_full)
+  else $error("a full mask slot was written");
+
+  a_mask_fallback_flag :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      m_axis_tvalid |-> full_q[read_q] && m_axis_tuser[SeqW] == fallback_q[read_q])
+  else $error("mask sent with another frame's fallback flag or before its handoff");
+
+  a_mask_offered :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      used_q != '0 && full_q[read_q] |-> m_axis_tvalid)
+  else $error("a handed-over mask is held back");
+
   // COVER
   c_dest_queue_full :
   cover property (@(posedge clk_i) disable iff (!checks_on) dest_count == 3'd4);
@@ -288,5 +346,9 @@ bind lntl_post lntl_post_chk u_post_chk (
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),
     .act_count    (act_count_q),
-    .dest_count   (dest_count_q)
+    .dest_count   (dest_count_q),
+    .slot_state_0  (u_mask.slot_state_q[0]),
+    .slot_state_1  (u_mask.slot_state_q[1]),
+    .slot_write_ptr(u_mask.write_ptr_q),
+    .slot_reserved (u_mask.reserved_q)
 );
