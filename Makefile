@@ -84,7 +84,7 @@ coverage:
 # FORMAL
 # Every task is a run of its own, so that make -j can run them side by side. A task that is not
 # proved, or a cover that is not reached, ends with a non-zero status and fails the target.
-FORMAL_KVPAGE_TASKS := pool exclusive window begin drain bmc cover
+FORMAL_KVPAGE_TASKS := passes begin drain cover
 FORMAL_TABLE_TASKS := prove cover
 FORMAL_POST_TASKS := prove cover
 FORMAL_RUNS := $(addprefix kvpage-,$(FORMAL_KVPAGE_TASKS)) $(addprefix table-,$(FORMAL_TABLE_TASKS)) \

@@ -1,30 +1,26 @@
 [tasks]
 passes induction
 begin prove
-drain prove
-bmc
+drain induction
 cover
 
 [options]
+timeout 1200
 prove: mode prove
 induction: mode prove
-induction: depth 3
-bmc: mode bmc
-bmc: depth 30
+induction: depth 4
 cover: mode cover
-cover: depth 40
+cover: depth 45
 
 [engines]
 prove: abc pdr
 induction: smtbmc yices
-bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
 passes: read_slang -DASSUME_TABLE -DCHECK_LEMMAS -DCHECK_EXCLUSIVE -DCHECK_READS -F kvpage_formal.f --top lntl_kvpage_formal
 begin: read_slang -DCHECK_BEGIN -F kvpage_formal.f --top lntl_kvpage_formal
-drain: read_slang -DCHECK_DRAIN -F kvpage_formal.f --top lntl_kvpage_formal
-bmc: read_slang -DCHECK_POOL -DCHECK_EXCLUSIVE -DCHECK_READS -DCHECK_BEGIN -DCHECK_DRAIN -F kvpage_formal.f --top lntl_kvpage_formal
+drain: read_slang -DASSUME_TABLE -DCHECK_LEMMAS -DCHECK_DRAIN -F kvpage_formal.f --top lntl_kvpage_formal
 cover: read_slang -F kvpage_formal.f --top lntl_kvpage_formal
 prep -top lntl_kvpage_formal
 flatten

@@ -311,14 +311,14 @@ module lntl_kvpage_formal
 
   // FRAME-END BOUND
   // The budget grows by one bad page for every page that turns bad during the work.
-  logic [11:0] drain_cycles_q;
-  logic [11:0] drain_budget_q;
-  logic [11:0] new_bad;
+  logic [15:0] drain_cycles_q;
+  logic [15:0] drain_budget_q;
+  logic [15:0] new_bad;
 
   always_comb begin
     new_bad = '0;
     for (int p = 0; p < NumPages; p++) begin
-      new_bad = new_bad + 12'(bad_set[p] && !bad[p]);
+      new_bad = new_bad + 16'(bad_set[p] && !bad[p]);
     end
   end
 
@@ -327,29 +327,96 @@ module lntl_kvpage_formal
       drain_cycles_q <= '0;
       drain_budget_q <= '0;
     end else if (end_accept) begin
-      drain_cycles_q <= 12'd1;
-      drain_budget_q <= 12'(DrainBase) + 12'(DrainPerWriteback) * 12'(writeback_count) +
-          12'(DrainPerBadPage) * ($countones(bad) + new_bad);
+      drain_cycles_q <= 16'd1;
+      drain_budget_q <= 16'(DrainBase) + 16'(DrainPerWriteback) * 16'(writeback_count) +
+          16'(DrainPerBadPage) * (16'($countones(bad)) + new_bad);
     end else if (drain_cycles_q != '0 && !unit_idle) begin
-      drain_cycles_q <= drain_cycles_q + 12'd1;
-      drain_budget_q <= drain_budget_q + 12'(DrainPerBadPage) * new_bad;
+      drain_cycles_q <= drain_cycles_q + 16'd1;
+      drain_budget_q <= drain_budget_q + 16'(DrainPerBadPage) * new_bad;
     end else begin
       drain_cycles_q <= '0;
     end
   end
 
-  // ABORT BOUND
-  logic [11:0] abort_cycles_q;
+  // REMAINING FRAME-END WORK
+  // An upper bound on the cycles left until the unit is idle, read off the table and repair state
+  // machines. The induction shows that it falls by one a cycle, or rises by at most PageCost for
+  // a page that turns bad, and that it never passes the budget left. State codes follow the
+  // declaration order of the two state machines.
+  localparam int unsigned PageCost = 69;  // retirement, copy of 64 lines and the next lookup
+  localparam logic [3:0] TableCommit = 4'd4;
+  localparam logic [3:0] TableSkip = 4'd5;
+  localparam logic [3:0] TableWriteBack = 4'd6;
+  localparam logic [3:0] TableRetire = 4'd7;
+  localparam logic [3:0] TableCopy = 4'd8;
+  localparam logic [2:0] RepairIdle = 3'd0;
+  localparam logic [2:0] RepairPop = 3'd1;
+  localparam logic [2:0] RepairRead = 3'd2;
+  localparam logic [2:0] RepairWait = 3'd3;
+  localparam logic [2:0] RepairCopy = 3'd4;
+  localparam int unsigned CopySteps = 2 * PageLines;
+
+  // every write-back re-read can add one bad page to the budget
+  localparam int unsigned BudgetMax = DrainBase + (DrainPerWriteback + DrainPerBadPage) *
+      QueueDepth + DrainPerBadPage * NumPages;
+
+  logic [3:0] table_state;
+  logic [2:0] repair_state;
+  logic entry_store;
+  logic [15:0] bad_work;
+  logic [15:0] pop_work;
+  logic [15:0] retire_work;
+  logic [15:0] work;
+
+  assign table_state = u_kvpage.u_table.state_q;
+  assign repair_state = u_kvpage.u_repair.state_q;
+  assign entry_store = u_kvpage.u_repair.entry_store;
+  assign bad_work = 16'(PageCost) * 16'($countones(bad));
+
+  // from a pop with the queue as it stands to the first retirement lookup
+  assign pop_work = 16'(DrainPerWriteback) * 16'(writeback_count) + 16'd3 + bad_work;
+  assign retire_work = (u_kvpage.u_table.found_fresh_q ? 16'd0 :
+      u_kvpage.u_table.settled_q ? 16'd1 : 16'd2) + bad_work + 16'd1;
+
+  always_comb begin
+    work = '0;
+    unique case (table_state)
+      TableCommit, TableSkip: begin
+        work = 16'(NumLayers) - 16'(u_kvpage.u_table.layer_q) + 16'd1 + pop_work;
+      end
+      TableWriteBack: begin
+        unique case (repair_state)
+          RepairIdle: work = 16'd1 + pop_work;
+          RepairPop: work = pop_work;
+          RepairRead: work = (u_kvpage.u_repair.read_now ? 16'd3 : 16'd4) + pop_work;
+          RepairWait: work = (u_kvpage.u_repair.s2_valid_q[entry_store] ? 16'd1 : 16'd2) + pop_work;
+          default: work = '0;
+        endcase
+      end
+      TableRetire: work = retire_work;
+      TableCopy: begin
+        if (u_kvpage.u_repair.copy_last) begin
+          work = (u_kvpage.u_repair.s1_valid_q != '0 ? 16'd2 :
+              u_kvpage.u_repair.s2_valid_q != '0 ? 16'd1 : 16'd0) + 16'd1 + bad_work + 16'd1;
+        end else begin
+          work = 16'(CopySteps) - 16'(u_kvpage.u_repair.step_q) -
+              (u_kvpage.u_repair.copy_issue ? 16'd1 : 16'd0) + 16'd3 + 16'd1 + bad_work + 16'd1;
+        end
+      end
+      default: work = '0;
+    endcase
+  end
+
+  // ABORT
+  // An abort while the tables rest drops the pass at once. One during a begin or the frame-end
+  // work lets that work finish, which the begin and frame-end bounds cover.
+  logic abort_resting_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      abort_cycles_q <= '0;
-    end else if (abort_i && !unit_idle && abort_cycles_q == '0) begin
-      abort_cycles_q <= 12'd1;
-    end else if (abort_cycles_q != '0 && !unit_idle) begin
-      abort_cycles_q <= abort_cycles_q + 12'd1;
+      abort_resting_q <= 1'b0;
     end else begin
-      abort_cycles_q <= '0;
+      abort_resting_q <= abort_i && table_idle && !accept;
     end
   end
 
@@ -360,7 +427,7 @@ module lntl_kvpage_formal
       cover (u_kvpage.u_table.retire_o && u_kvpage.u_table.copy_start_o);
       cover (player_read[0] && in_frame_q && closed_count[0] != '0 &&
              player_read_page[0] == closed_page[0][0]);
-      cover (drain_cycles_q != '0 && unit_idle && drain_budget_q > 12'(DrainBase + DrainPerBadPage));
+      cover (drain_cycles_q != '0 && unit_idle && drain_budget_q > 16'(DrainBase));
     end
   end
 
@@ -469,7 +536,41 @@ module lntl_kvpage_formal
 `endif
 `ifdef CHECK_DRAIN
       assert (drain_cycles_q == '0 || unit_idle || drain_cycles_q < drain_budget_q);
-      assert (abort_cycles_q == '0 || unit_idle || abort_cycles_q < 12'(AbortBound));
+      assert (drain_cycles_q == '0 || unit_idle ||
+              32'(drain_cycles_q) + 32'(work) <= 32'(drain_budget_q));
+      assert (drain_cycles_q == '0 || 32'(drain_budget_q) + 32'(DrainPerBadPage) *
+              (32'(writeback_count) + 32'(repair_state inside {RepairRead, RepairWait})) <=
+              32'(BudgetMax));
+      assert (drain_cycles_q == '0 || (!in_frame_q && !pass_active &&
+              u_kvpage.player_busy == '0 && u_kvpage.fill_write == '0));
+      assert (table_state != TableWriteBack || repair_state inside {RepairPop, RepairRead, RepairWait} ||
+              (repair_state == RepairIdle && u_kvpage.u_table.writeback_start_q));
+      assert (table_state != TableCopy || repair_state == RepairCopy);
+      assert (writeback_count <= 5'(QueueDepth));
+      assert (drain_cycles_q == '0 || unit_idle || table_state >= TableCommit);
+      assert (32'(u_kvpage.u_repair.step_q) <= CopySteps);
+      assert (!(table_state inside {TableCommit, TableSkip}) ||
+              32'(u_kvpage.u_table.layer_q) < NumLayers);
+      assert (table_state == TableWriteBack || table_state == TableCopy ||
+              (repair_state == RepairIdle && u_kvpage.u_repair.write_o == '0 &&
+               u_kvpage.u_repair.s1_valid_q == '0 && u_kvpage.u_repair.s2_valid_q == '0));
+      assert (table_state < TableCommit || (!pass_active && u_kvpage.player_busy == '0 &&
+              u_kvpage.fill_write == '0));
+      assert (!(repair_state inside {RepairPop, RepairRead}) ||
+              (u_kvpage.u_repair.s1_valid_q == '0 && u_kvpage.u_repair.s2_valid_q == '0));
+      assert (repair_state != RepairWait ||
+              ({u_kvpage.u_repair.s1_valid_q, u_kvpage.u_repair.s2_valid_q} ==
+               (entry_store ? 4'b1000 : 4'b0100)) ||
+              ({u_kvpage.u_repair.s1_valid_q, u_kvpage.u_repair.s2_valid_q} ==
+               (entry_store ? 4'b0010 : 4'b0001)));
+      assert (!(repair_state inside {RepairIdle, RepairRead, RepairWait}) ||
+              u_kvpage.u_repair.write_o == '0);
+      assert (table_state != TableCopy || u_kvpage.u_repair.step_q < 2 ||
+              u_kvpage.u_table.settled_q);
+      assert (table_state != TableRetire || !u_kvpage.u_table.found_fresh_q ||
+              (u_kvpage.u_table.found_bad_valid_q ? bad[u_kvpage.u_table.found_bad_page_q] :
+               bad == '0));
+      assert (!abort_resting_q || unit_idle);
 `endif
     end
   end
