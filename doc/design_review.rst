@@ -57,7 +57,9 @@ status of each test is in the known-issues list of the README.
      - ``test_top_errors.kv_rotated_page_commit``,
        ``kv_rotated_page_abort`` and ``kv_pong_in_flight``;
        ``test_kvpage.test_ue_rotated_page_commit`` and ``_abort``; pool
-       assertion in the KV cache checker; ``make formal``
+       assertion in the KV cache checker; pool proof of
+       ``make formal-table-prove`` with every error mark and repair handshake
+       free
    * - R5
      - An abort could cut the cache bookkeeping. A deadline during a begin
        left a page allocated but in no table, and a commit before the mask
@@ -71,7 +73,10 @@ status of each test is in the known-issues list of the README.
      - ``test_top_errors.deadline_phases`` (during begin, in the last
        feed-forward pass, at the commit cycle);
        ``test_top_review_deadline.deadline_sweep``;
-       ``test_top_review.flush_on_aborted_frame``
+       ``test_top_review.flush_on_aborted_frame``; ``make formal-kvpage-begin``
+       and ``formal-kvpage-drain`` (begin and frame-end bounds, idle in the
+       cycle after an abort while the tables rest, at four pages and one
+       layer); ``make formal-post_mask-prove`` (one mask per reserved slot)
    * - R6
      - The scrubber met never-written lines and the loader. Lines 4,370 to
        4,479 hold power-up contents, so scrubbing them forced a bypass that no
@@ -100,7 +105,9 @@ status of each test is in the known-issues list of the README.
      - medium
      - The bound is 8 releases, 1 close and 1 allocation per layer.
      - ``test_top_errors.sequence_gaps``; ``test_kvpage.test_gap_bound``;
-       cover run of ``make formal``
+       ``make formal-kvpage-begin`` (at most ``WindowLen + 2`` page operations
+       per layer, unbounded, at four pages and one layer);
+       ``make formal-kvpage-cover``
    * - R9
      - The frame's own slot as a separate block filled both smax score buffers
        at each head boundary and stalled the MAC about 16 cycles a head.

@@ -201,8 +201,8 @@ then the retirements, and only then takes the next command.
 
 An old ping that is bad at commit is retired by the commit itself. The work
 takes at most 10 + 5 Q + 72 B cycles after the commit or skip handshake, for Q
-queued write-backs (at most 8) and B bad pages. This bound is read off the
-state machines and was not measured by a make target.
+queued write-backs (at most 8) and B bad pages. ``make formal-kvpage-drain``
+proves it at one layer (see Verification).
 
 Abort and reset
 ---------------
@@ -229,19 +229,31 @@ with a valid slot in the line and is neither free nor retired; that every
 allocation takes the lowest free page of the pool; that pong
 writes go only to the pass layer's pong; that closed pages stay inside the
 window and the ping holds no future slot; that each store sees one access a
-cycle in its phase; the stream and log handshakes; the queue bounds; and the
-begin bound.
+cycle in its phase; the stream and log handshakes; the queue bounds; the
+begin bound and at most ``WindowLen + 2`` page operations per layer in a
+begin; the frame-end bound; and idle within 10 + 5 x 8 + 72 ``NumPages`` cycles
+of an abort.
 
-``dv/formal/kvpage.sby`` proves the pool property and the read and write
-property on ``lntl_kv_table`` at four pages, one layer and a window of two
-logical pages. The harness drives commands, error marks and repair handshakes
-freely, under these assumptions: one command at a time, begin outside a frame,
-commit or skip inside, a flush with every backward step or step over 128
-frames, and bad marks only on pages the frame reads. The ``prove`` task uses
-the PDR engine, which gives an unbounded proof, so every begin is covered
-whatever its number of page operations. The ``cover`` task (depth 30) reaches a
-begin with three page operations in step 24 and a retirement with a remap copy
-in step 11. By our reading three is the most a begin can do at this size (the
-closed page ages out, the ping is closed and the pong is allocated), and a
-cover of four operations was not reached within 40 steps. The proof covers the tables alone. The
-players, the RAM and the repair engine are represented by the free inputs.
+The proofs run at ``NumPages`` 4, ``NumLayers`` 1 and ``WindowLen`` 2. The
+line RAM is replaced by a stand-in with free read data, so every decode
+outcome is possible on every read, and the storage of the event, write-back and
+key status queues is cut free while their counts stay exact.
+
+- ``dv/formal/table.sby`` proves on ``lntl_kv_table`` alone, with every error
+  mark and repair handshake free, that every page is exactly one of free, in
+  use and retired, that no page is both read and written between a begin and
+  the following commit or skip, and that the tables hold only slots of the
+  window. Because the inputs from the players and the repair engine are free,
+  the result holds whatever those units do.
+- ``dv/formal/kvpage.sby`` proves on the whole unit that every pass read hits a
+  valid slot of a closed page or the ping of the pass layer, that no page is
+  read and written through the stores in one frame, the begin bound, and that
+  the frame-end work after a commit or skip ends within 10 + 5 Q + 72 B cycles.
+  The last is proved with a count of the remaining work of 5 cycles per
+  write-back and 69 per bad page. An abort while the tables rest leaves the
+  unit idle in the next cycle, and an abort during a begin or the frame-end
+  work waits for that work, so the abort bound follows from the two others.
+
+The bound of 10 + 5 Q + 72 B was proved at one layer only. At four layers it is
+read off the state machines (four commit cycles instead of one) and checked by
+the ``a_frame_end_bound`` assertion in simulation.

@@ -76,15 +76,93 @@ Test plan
 Formal
 ------
 
-``make formal`` proves with SymbiYosys, at four pages, one layer and a window
-of one closed page plus the open page, that no page is both written and read
-in one frame and that every page is in exactly one of free, in use and
-retired. The proof engine is PDR, so the result is unbounded. A cover run
-(depth 30) shows a begin with three page operations, the most at this size.
-Only the page-table module is in the proof. The players, the RAMs and the
-repair engine are free inputs. The same properties run as concurrent
-assertions in every simulation.
+``make formal`` runs SymbiYosys on the KV cache at four pages, one layer and a
+window of one closed page plus the open page, and on the mask slots of the
+post unit. Each run below is a make target of its own (``make
+formal-<run>``), so ``make -j`` runs them side by side. A run fails on a failed
+or undecided property, a cover that is not reached, or its time-out of 20
+minutes.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 42 18
+
+   * - Run
+     - Design and inputs
+     - Properties
+     - Engine
+   * - ``table-prove``
+     - ``lntl_kv_table``, with every error mark, write-back and copy
+       handshake free
+     - every page is exactly one of free, in use and retired; no page is read
+       and written between a begin and its commit or skip; closed pages lie
+       inside the window of the frame in flight and the ping holds no future
+       slot
+     - PDR, unbounded
+   * - ``kvpage-passes``
+     - ``lntl_kvpage``
+     - every store read of a pass hits a line with a valid slot of a closed
+       page or the ping of the pass layer, and that page is neither free nor
+       retired; no page is read and written through the stores in one frame
+     - induction, depth 4, unbounded
+   * - ``kvpage-begin``
+     - ``lntl_kvpage``
+     - a begin ends within ``NumLayers (WindowLen + 3) + 2`` cycles (7 here) and
+       does at most ``WindowLen + 2`` page operations per layer (4 here, 10 at
+       full size)
+     - PDR, unbounded
+   * - ``kvpage-drain``
+     - ``lntl_kvpage``
+     - the frame-end work after a commit or skip handshake ends within
+       10 + 5 Q + 72 B cycles (Q write-backs queued at the handshake, B pages
+       bad at the handshake or marked bad during the work); an abort while the
+       tables rest leaves the unit idle in the next cycle
+     - induction, depth 4, unbounded
+   * - ``post_mask-prove``
+     - ``lntl_post_mask``, with reserve, mask start and handoff free under the
+       sequencer's rules
+     - masks leave in reservation order with the sequence number and fallback
+       flag of their frame; a full slot is never written; a slot leaves once,
+       only after its handoff, and is offered from the cycle it is the oldest
+       handed-over one
+     - PDR, unbounded
+   * - ``kvpage-cover``, ``table-cover``, ``post_mask-cover``
+     - as above
+     - reachability of a begin with three page operations, a retirement with a
+       remap copy, a pass read of a closed page, a frame end with work queued,
+       both mask slots full under backpressure, and a mask leaving while the
+       next frame reserves
+     - bounded model check, depth 45, 30 and 20
+
+In the whole-unit runs the line RAM is replaced by a stand-in whose read data
+is free in every cycle, so every SECDED outcome is possible on every read. The
+storage of the event queue, the write-back queue and the key status queue is
+cut free as well (the counts stay exact). Both are over-approximations, so a
+proof holds for the real unit.
+
+The pool and the window are properties of the table registers alone. The
+table run proves them for any behaviour of the players, fill, repair engine
+and event queue, so they hold in the whole unit. The induction runs of the
+whole unit take the two as given and prove, together with their property, 13
+facts about the pass view, the players, the fill and the repair engine (for
+example that the registered view equals the live table during a pass).
+
+The frame-end bound is proved with a count of the remaining work read off the
+table and repair state machines: 5 cycles per queued write-back and 69 per bad
+page (a retirement, the copy of 64 lines and the next lookup). At one layer the
+work ends at most 6 cycles plus those costs after the handshake, which leaves
+room under the 10-cycle base for up to four layers. The full-size bound was
+not proved. An abort is bounded by the three results together: idle in the
+next cycle while the tables rest, otherwise by the begin or the frame-end
+bound, which at four pages is 10 + 5 x 8 + 72 x 4 = 338 cycles.
+
+Every property is also a concurrent assertion in the bound checker of its unit
+and runs in every simulation at full size. The pool, read and write, window,
+pass read and begin-cycle assertions of ``lntl_kvpage_chk`` were there before.
+The section on bounds adds the page operations per layer, the frame-end bound
+and an abort bound of 10 + 5 x 8 + 72 ``NumPages`` cycles. The mask order
+section of ``lntl_post_chk`` adds the slot overwrite, fallback flag, offer and
+mask-command checks next to the existing order check.
 Mutants
 -------
 
