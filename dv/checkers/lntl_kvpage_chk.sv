@@ -74,7 +74,7 @@ module lntl_kvpage_chk
     input logic [       3:0]                writeback_count,
 
     // PAGE OPERATIONS AND BAD PAGES
-    input logic [LayerW-1:0]   table_layer,
+    input logic [  LayerW-1:0] table_layer,
     input logic                page_release,
     input logic [NumPages-1:0] bad,
     input logic [NumPages-1:0] bad_set
@@ -414,7 +414,9 @@ module lntl_kvpage_chk
     end else if (end_accept) begin
       drain_cycles_q <= 16'd1;
       drain_budget_q <= 16'(DrainBase) + 16'(DrainPerWriteback) * 16'(writeback_count) +
-          16'(DrainPerBadPage) * (16'($countones(bad)) + new_bad);
+          16'(DrainPerBadPage) * (16'($countones(
+          bad
+      )) + new_bad);
     end else if (drain_cycles_q != '0 && !idle) begin
       drain_cycles_q <= drain_cycles_q + 16'd1;
       drain_budget_q <= drain_budget_q + 16'(DrainPerBadPage) * new_bad;

@@ -16,24 +16,22 @@ module lntl_kvpage_formal
     localparam int unsigned LogicalW = SeqW - SlotW,
     localparam int unsigned LinesPerHead = PageLines / Heads,
     localparam int unsigned BeginBound = NumLayers * (WindowLen + 3) + 2,
-    localparam int unsigned BeginOpsBound = NumLayers * (WindowLen + 2),
-    localparam int unsigned AbortBound = DrainBase + DrainPerWriteback * QueueDepth +
-        DrainPerBadPage * NumPages
+    localparam int unsigned BeginOpsBound = NumLayers * (WindowLen + 2)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // free inputs
-    input logic     cmd_valid_i,
-    input kv_cmd_t  cmd_i,
-    input logic     kvwr_valid_i,
-    input logic [1:0] kvwr_layer_i,
-    input vec_t     kvwr_key_i,
-    input vec_t     kvwr_value_i,
-    input logic     key_ready_i,
-    input logic     value_ready_i,
-    input logic     abort_i,
-    input logic     log_ready_i
+    input logic          cmd_valid_i,
+    input kv_cmd_t       cmd_i,
+    input logic          kvwr_valid_i,
+    input logic    [1:0] kvwr_layer_i,
+    input vec_t          kvwr_key_i,
+    input vec_t          kvwr_value_i,
+    input logic          key_ready_i,
+    input logic          value_ready_i,
+    input logic          abort_i,
+    input logic          log_ready_i
 );
 
   lntl_kvcmd_if cmd ();
@@ -329,7 +327,9 @@ module lntl_kvpage_formal
     end else if (end_accept) begin
       drain_cycles_q <= 16'd1;
       drain_budget_q <= 16'(DrainBase) + 16'(DrainPerWriteback) * 16'(writeback_count) +
-          16'(DrainPerBadPage) * (16'($countones(bad)) + new_bad);
+          16'(DrainPerBadPage) * (16'($countones(
+          bad
+      )) + new_bad);
     end else if (drain_cycles_q != '0 && !unit_idle) begin
       drain_cycles_q <= drain_cycles_q + 16'd1;
       drain_budget_q <= drain_budget_q + 16'(DrainPerBadPage) * new_bad;

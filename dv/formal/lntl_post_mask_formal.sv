@@ -108,13 +108,13 @@ module lntl_post_mask_formal
       order_full_q <= order_full;
 
       if (reserve_i) begin
-        open_q <= 1'b1;
+        open_q   <= 1'b1;
         staged_q <= 1'b0;
       end else if (handoff_i) begin
         open_q <= 1'b0;
       end
       if (start_i) begin
-        staged_q <= 1'b1;
+        staged_q   <= 1'b1;
         fallback_q <= fallback_i;
       end
       if (m_axis_tvalid && m_axis_tready) begin
