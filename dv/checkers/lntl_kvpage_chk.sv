@@ -390,6 +390,19 @@ module lntl_kvpage_chk
     end
   end
 
+  logic closed_count_ok;
+
+  always_comb begin
+    closed_count_ok = 1'b1;
+    for (int l = 0; l < NumLayers; l++) begin
+      closed_count_ok = closed_count_ok && closed_count[l] <= CountW'(ClosedMax);
+    end
+  end
+
+  a_closed_count :
+  assert property (@(posedge clk_i) disable iff (!checks_on) closed_count_ok)
+  else $error("closed list longer than %0d pages", ClosedMax);
+
   a_begin_layer_ops :
   assert property (@(posedge clk_i) disable iff (!checks_on)
       in_begin_q && !table_idle |-> layer_ops <= 8'(LayerOpsBound))
@@ -429,6 +442,12 @@ module lntl_kvpage_chk
   assert property (@(posedge clk_i) disable iff (!checks_on)
       drain_cycles_q != '0 && !idle |-> drain_cycles_q < drain_budget_q)
   else $error("frame-end work ran past 10 + 5 Q + 72 B cycles");
+
+  // an abort while the tables rest drops the pass at once
+  a_abort_at_rest :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      abort && table_idle && !accept |=> idle)
+  else $error("KV cache still busy in the cycle after an abort");
 
   logic [15:0] abort_cycles_q;
 

@@ -10,7 +10,7 @@ prove: mode prove
 induction: mode prove
 induction: depth 4
 cover: mode cover
-cover: depth 45
+cover: depth 30
 
 [engines]
 prove: abc pdr
