@@ -132,7 +132,7 @@ minutes.
        remap copy, a pass read of a closed page, a frame end with work queued,
        both mask slots full under backpressure, and a mask leaving while the
        next frame reserves
-     - bounded model check, depth 45, 30 and 20
+     - bounded model check, depth 30, 30 and 20
 
 In the whole-unit runs the line RAM is replaced by a stand-in whose read data
 is free in every cycle, so every SECDED outcome is possible on every read. The
