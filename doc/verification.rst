@@ -148,26 +148,30 @@ proof holds for the real unit.
 The pool and the window are properties of the table registers alone. The
 table run proves them for any behaviour of the players, fill, repair engine
 and event queue, so they hold in the whole unit. The induction runs of the
-whole unit take the two as given and prove, together with their property, 13
-facts about the pass view, the players, the fill and the repair engine (for
-example that the registered view equals the live table during a pass).
+whole unit take the two as given and prove, together with their property, a
+set of facts about the pass view, the players, the fill and the repair engine
+(for example that the registered view equals the live table during a pass, and
+that the repair engine is idle inside a frame).
 
 The frame-end bound is proved with a count of the remaining work read off the
 table and repair state machines: 5 cycles per queued write-back and 69 per bad
 page (a retirement, the copy of 64 lines and the next lookup). At one layer the
-work ends at most 6 cycles plus those costs after the handshake, which leaves
-room under the 10-cycle base for up to four layers. The full-size bound was
-not proved. An abort is bounded by the three results together: idle in the
-next cycle while the tables rest, otherwise by the begin or the frame-end
-bound, which at four pages is 10 + 5 x 8 + 72 x 4 = 338 cycles.
+count gives at most 6 cycles plus those costs after the handshake. Each further
+layer adds one commit cycle, so by the same count the base of 10 holds up to
+five layers, but the full-size bound was not proved. An abort is bounded by the
+three results together: idle in the next cycle while the tables rest,
+otherwise by the begin or the frame-end bound, which at four pages is
+10 + 5 x 8 + 72 x 4 = 338 cycles.
 
 Every property is also a concurrent assertion in the bound checker of its unit
-and runs in every simulation at full size. The pool, read and write, window,
-pass read and begin-cycle assertions of ``lntl_kvpage_chk`` were there before.
-The section on bounds adds the page operations per layer, the frame-end bound
-and an abort bound of 10 + 5 x 8 + 72 ``NumPages`` cycles. The mask order
-section of ``lntl_post_chk`` adds the slot overwrite, fallback flag, offer and
-mask-command checks next to the existing order check.
+and runs in every simulation at full size. ``lntl_kvpage_chk`` asserts the
+pool, the read and write exclusion, the window, the pass reads and the begin
+cycles, and its section on bounds asserts the closed list length, the page
+operations per layer, the frame-end bound, idle after an abort while the
+tables rest, and idle within 10 + 5 x 8 + 72 ``NumPages`` cycles of any abort.
+The mask order section of ``lntl_post_chk`` asserts the slot overwrite,
+fallback flag, offer and mask-command rules next to the order check.
+
 Mutants
 -------
 
