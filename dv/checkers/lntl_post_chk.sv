@@ -281,7 +281,7 @@ module lntl_post_chk
   end
 
   a_mask_start_open :
-  assert property (@(posedge clk_i) disable iff (!checks_on) mask_start |-> open_q && !reserve)
+  assert property (@(posedge clk_i) disable iff (!checks_on) mask_start |-> open_q && !reserve && !handoff)
   else $error("mask command outside the reserved frame");
 
   a_slot_not_overwritten :
