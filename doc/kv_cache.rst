@@ -246,7 +246,8 @@ key status queues is cut free while their counts stay exact.
   window. Because the inputs from the players and the repair engine are free,
   the result holds whatever those units do.
 - ``dv/formal/kvpage.sby`` proves on the whole unit that every pass read hits a
-  valid slot of a closed page or the ping of the pass layer, that no page is
+  valid slot of a closed page or the ping of the pass layer, that a decoded
+  half-line is marked valid only for such a slot, that no page is
   read and written through the stores in one frame, the begin bound, and that
   the frame-end work after a commit or skip ends within 10 + 5 Q + 72 B cycles.
   The last is proved with a count of the remaining work of 5 cycles per

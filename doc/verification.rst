@@ -103,7 +103,8 @@ minutes.
      - ``lntl_kvpage``
      - every store read of a pass hits a line with a valid slot of a closed
        page or the ping of the pass layer, and that page is neither free nor
-       retired; no page is read and written through the stores in one frame
+       retired; a decoded half-line is marked valid only for a valid slot of
+       its page; no page is read and written through the stores in one frame
      - induction, depth 4, unbounded
    * - ``kvpage-begin``
      - ``lntl_kvpage``
@@ -166,7 +167,8 @@ otherwise by the begin or the frame-end bound, which at four pages is
 Every property is also a concurrent assertion in the bound checker of its unit
 and runs in every simulation at full size. ``lntl_kvpage_chk`` asserts the
 pool, the read and write exclusion, the window, the pass reads and the begin
-cycles, and its section on bounds asserts the closed list length, the page
+cycles, and its section on bounds asserts the slot marks of decoded
+half-lines, the closed list length, the page
 operations per layer, the frame-end bound, idle after an abort while the
 tables rest, and idle within 10 + 5 x 8 + 72 ``NumPages`` cycles of any abort.
 The mask order section of ``lntl_post_chk`` asserts the slot overwrite,

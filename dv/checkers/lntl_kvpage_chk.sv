@@ -77,7 +77,17 @@ module lntl_kvpage_chk
     input logic [  LayerW-1:0] table_layer,
     input logic                page_release,
     input logic [NumPages-1:0] bad,
-    input logic [NumPages-1:0] bad_set
+    input logic [NumPages-1:0] bad_set,
+
+    // DECODED LINES OF THE PLAYERS
+    input logic [1:0]                result_valid,
+    input logic [1:0]                result_own,
+    input logic [1:0]                result_closed,
+    input logic [1:0]                result_ping,
+    input logic [1:0][    PageW-1:0] result_page,
+    input logic [1:0][PageLineW-1:0] result_line,
+    input logic [1:0][          1:0] result_slots,
+    input logic [1:0][          1:0] result_ok
 );
 
   localparam int unsigned LinesPerHead = PageLines / Heads;
@@ -443,6 +453,37 @@ module lntl_kvpage_chk
       drain_cycles_q != '0 && !idle |-> drain_cycles_q < drain_budget_q)
   else $error("frame-end work ran past 10 + 5 Q + 72 B cycles");
 
+  // a half-line leaves the decode stage marked valid only for a valid slot of the table
+  logic [1:0] result_tag_ok;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      logic [$clog2(LinesPerHead)-1:0] line;
+      logic found;
+      line  = result_line[s][$clog2(LinesPerHead)-1:0];
+      found = 1'b0;
+      for (int k = 0; k < ClosedMax; k++) begin
+        if (CountW'(k) < closed_count[pass_layer] &&
+            closed_page[pass_layer][k] == result_page[s] &&
+            closed_mask[pass_layer][k][2*line+:2] == result_slots[s]) begin
+          found = result_closed[s];
+        end
+      end
+      if (ping_valid[pass_layer] && ping_page[pass_layer] == result_page[s] &&
+          ping_mask[pass_layer][2*line+:2] == result_slots[s]) begin
+        found = found || result_ping[s];
+      end
+      result_tag_ok[s] = found && (result_ok[s] & ~result_slots[s]) == '0;
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_result
+    a_result_slots :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+        result_valid[s] && !result_own[s] |-> result_tag_ok[s])
+    else $error("a decoded half-line is marked valid outside the valid slots of its page");
+  end
+
   // an abort while the tables rest drops the pass at once
   a_abort_at_rest :
   assert property (@(posedge clk_i) disable iff (!checks_on)
@@ -533,5 +574,13 @@ bind lntl_kvpage lntl_kvpage_chk #(
     .table_layer     (u_table.layer_q),
     .page_release    (u_table.release_en),
     .bad             (bad),
-    .bad_set         (bad_set)
+    .bad_set         (bad_set),
+    .result_valid    (result_valid),
+    .result_own      (result_own),
+    .result_closed   (result_closed),
+    .result_ping     (result_ping),
+    .result_page     (result_page),
+    .result_line     (result_line),
+    .result_slots    (result_slots),
+    .result_ok       ({u_value_pass.slot_ok, u_key_pass.slot_ok})
 );

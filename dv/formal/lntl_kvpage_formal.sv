@@ -505,6 +505,48 @@ module lntl_kvpage_formal
   end
 `endif
 
+  // SLOT TAGS OF THE READS IN FLIGHT
+  // A half-line leaves the decode stage marked valid only for a slot that the tag marks valid,
+  // so the tags of both pipeline stages are checked against the live table.
+  localparam int unsigned LineInHeadW = $clog2(LinesPerHead);
+
+  function automatic logic tag_ok(input logic valid, input logic own, input logic closed,
+                                  input logic ping, input logic [PageW-1:0] page,
+                                  input logic [LineInHeadW-1:0] line, input logic [1:0] slots);
+    logic found;
+    found = 1'b0;
+    for (int k = 0; k < ClosedMax; k++) begin
+      if (CountW'(k) < closed_count[pass_layer] && closed_page[pass_layer][k] == page &&
+          closed_mask[pass_layer][k][2*line+:2] == slots) begin
+        found = 1'b1;
+      end
+    end
+    if (ping_valid[pass_layer] && ping_page[pass_layer] == page &&
+        ping_mask[pass_layer][2*line+:2] == slots) begin
+      found = found || ping;
+    end
+    return !valid || own || (found && closed != ping);
+  endfunction
+
+  logic [3:0] tags_ok;
+
+  assign tags_ok[0] = tag_ok(u_kvpage.u_key_pass.s1_valid_q, u_kvpage.u_key_pass.s1_tag_q.own,
+                             u_kvpage.u_key_pass.s1_tag_q.closed, u_kvpage.u_key_pass.s1_tag_q.ping,
+                             u_kvpage.u_key_pass.s1_tag_q.page, u_kvpage.u_key_pass.s1_tag_q.line,
+                             u_kvpage.u_key_pass.s1_tag_q.slots);
+  assign tags_ok[1] = tag_ok(u_kvpage.u_key_pass.s2_valid_q, u_kvpage.u_key_pass.s2_tag_q.own,
+                             u_kvpage.u_key_pass.s2_tag_q.closed, u_kvpage.u_key_pass.s2_tag_q.ping,
+                             u_kvpage.u_key_pass.s2_tag_q.page, u_kvpage.u_key_pass.s2_tag_q.line,
+                             u_kvpage.u_key_pass.s2_tag_q.slots);
+  assign tags_ok[2] = tag_ok(u_kvpage.u_value_pass.s1_valid_q, u_kvpage.u_value_pass.s1_tag_q.own,
+                             u_kvpage.u_value_pass.s1_tag_q.closed,
+                             u_kvpage.u_value_pass.s1_tag_q.ping, u_kvpage.u_value_pass.s1_tag_q.page,
+                             u_kvpage.u_value_pass.s1_tag_q.line, u_kvpage.u_value_pass.s1_tag_q.slots);
+  assign tags_ok[3] = tag_ok(u_kvpage.u_value_pass.s2_valid_q, u_kvpage.u_value_pass.s2_tag_q.own,
+                             u_kvpage.u_value_pass.s2_tag_q.closed,
+                             u_kvpage.u_value_pass.s2_tag_q.ping, u_kvpage.u_value_pass.s2_tag_q.page,
+                             u_kvpage.u_value_pass.s2_tag_q.line, u_kvpage.u_value_pass.s2_tag_q.slots);
+
   // TABLE LEMMAS
   // The tables alone keep the pool and the window under any error marks and repair handshakes,
   // which the table harness proves, so runs of the whole unit may take both as given.
@@ -529,6 +571,9 @@ module lntl_kvpage_formal
 `endif
 `ifdef CHECK_READS
       assert (read_ok == '1);
+      assert (tags_ok == '1);
+      assert ((u_kvpage.u_key_pass.slot_ok & ~u_kvpage.u_key_pass.s2_tag_q.slots) == '0);
+      assert ((u_kvpage.u_value_pass.slot_ok & ~u_kvpage.u_value_pass.s2_tag_q.slots) == '0);
 `endif
 `ifdef CHECK_BEGIN
       assert (begin_cycles_q == '0 || table_idle || begin_cycles_q < 8'(BeginBound));
