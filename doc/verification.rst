@@ -167,10 +167,10 @@ otherwise by the begin or the frame-end bound, which at four pages is
 Every property is also a concurrent assertion in the bound checker of its unit
 and runs in every simulation at full size. ``lntl_kvpage_chk`` asserts the
 pool, the read and write exclusion, the window, the pass reads and the begin
-cycles, and its section on bounds asserts the slot marks of decoded
-half-lines, the closed list length, the page
-operations per layer, the frame-end bound, idle after an abort while the
-tables rest, and idle within 10 + 5 x 8 + 72 ``NumPages`` cycles of any abort.
+cycles. Its section on bounds asserts the slot marks of decoded half-lines,
+the closed list length, the page operations per layer, the frame-end bound,
+idle after an abort while the tables rest, and idle within
+10 + 5 x 8 + 72 ``NumPages`` cycles of any abort.
 The mask order section of ``lntl_post_chk`` asserts the slot overwrite,
 fallback flag, offer and mask-command rules next to the order check.
 
