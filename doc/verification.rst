@@ -135,10 +135,11 @@ minutes.
        next frame reserves
      - bounded model check, depth 30, 30 and 20
 
-A sequential ``make formal`` took 8 minutes on a shared eight-core machine
-under load. The longest runs were ``kvpage-cover`` (4 minutes 21 seconds) and
-``table-prove`` (2 minutes 26 seconds), and every other run took less than half
-a minute, so ``make -j`` takes about as long as ``kvpage-cover``.
+A sequential ``make formal`` took 6 minutes 44 seconds on a shared eight-core
+machine under load. The longest runs were ``kvpage-cover`` (3 minutes 42
+seconds) and ``table-prove`` (2 minutes 7 seconds), and every other run took
+less than half a minute, so ``make -j`` takes about as long as
+``kvpage-cover``.
 
 In the whole-unit runs the line RAM is replaced by a stand-in whose read data
 is free in every cycle, so every SECDED outcome is possible on every read. The
