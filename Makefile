@@ -8,7 +8,9 @@ MACRO_LIST := dv/sim/macros.f
 PYTEST := python3 -m pytest -q -p no:cacheprovider
 
 UNIT_BENCHES := mac smax kvpage
-TOP_MODULES := test_top test_top_accuracy test_top_errors test_top_recovery test_top_regs test_top_review test_top_review_deadline
+TOP_MODULES := test_top test_top_accuracy test_top_errors test_top_regs test_top_review test_top_review_deadline \
+               test_top_weight_errors test_top_recovery_kv_early test_top_recovery_kv_late \
+               test_top_recovery_reload test_top_recovery_deadline
 TOP_BENCH := lntl_attn
 SIM_TOP_BENCH := lntl_attn_tb  # clock generated in the simulator, about twice as fast as from Python
 COVERAGE_DIR = $(BUILD)/coverage
@@ -88,10 +90,21 @@ coverage:
 	exit $$status
 
 # FORMAL
-formal:
+# Every task is a run of its own, so that make -j can run them side by side. A task that is not
+# proved, or a cover that is not reached, ends with a non-zero status and fails the target.
+FORMAL_KVPAGE_TASKS := passes begin drain cover
+FORMAL_TABLE_TASKS := prove cover
+FORMAL_POST_TASKS := prove cover
+FORMAL_RUNS := $(addprefix kvpage-,$(FORMAL_KVPAGE_TASKS)) $(addprefix table-,$(FORMAL_TABLE_TASKS)) \
+               $(addprefix post_mask-,$(FORMAL_POST_TASKS))
+
+.PHONY: $(addprefix formal-,$(FORMAL_RUNS))
+
+formal: $(addprefix formal-,$(FORMAL_RUNS))
+
+$(addprefix formal-,$(FORMAL_RUNS)): formal-%:
 	mkdir -p $(BUILD)/formal
-	cd dv/formal && sby -f -d $(BUILD)/formal/kvpage_prove kvpage.sby prove
-	cd dv/formal && sby -f -d $(BUILD)/formal/kvpage_cover kvpage.sby cover
+	cd dv/formal && sby -f -d $(BUILD)/formal/$* $(firstword $(subst -, ,$*)).sby $(lastword $(subst -, ,$*))
 
 # MUTANTS (deliberate test bugs, each applied to a copy)
 MUTANT_UNITS ?=

@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had not written it
 and who read only the requirements and the plan. They worked concrete cases
 through it and reported faults they could show. A second reading of the plan
-added four cases (S1 to S4). A reading of the RTL against the specification
-added two more (D1 and D2), which changed the specification. Every row names
+added four cases (S1 to S4). Readings of the RTL against the specification
+added four more (D1 to D4), which changed the specification. Every row names
 the test that covers it. The
 status of each test is in the known-issues list of the README.
 
@@ -57,7 +57,9 @@ status of each test is in the known-issues list of the README.
      - ``test_top_errors.kv_rotated_page_commit``,
        ``kv_rotated_page_abort`` and ``kv_pong_in_flight``;
        ``test_kvpage.test_ue_rotated_page_commit`` and ``_abort``; pool
-       assertion in the KV cache checker; ``make formal``
+       assertion in the KV cache checker; pool proof of
+       ``make formal-table-prove`` with every error mark and repair handshake
+       free
    * - R5
      - An abort could cut the cache bookkeeping. A deadline during a begin
        left a page allocated but in no table, and a commit before the mask
@@ -71,7 +73,10 @@ status of each test is in the known-issues list of the README.
      - ``test_top_errors.deadline_phases`` (during begin, in the last
        feed-forward pass, at the commit cycle);
        ``test_top_review_deadline.deadline_sweep``;
-       ``test_top_review.flush_on_aborted_frame``
+       ``test_top_review.flush_on_aborted_frame``; ``make formal-kvpage-begin``
+       and ``formal-kvpage-drain`` (begin and frame-end bounds, idle in the
+       cycle after an abort while the tables rest, at four pages and one
+       layer); ``make formal-post_mask-prove`` (one mask per reserved slot)
    * - R6
      - The scrubber met never-written lines and the loader. Lines 4,370 to
        4,479 hold power-up contents, so scrubbing them forced a bypass that no
@@ -100,7 +105,9 @@ status of each test is in the known-issues list of the README.
      - medium
      - The bound is 8 releases, 1 close and 1 allocation per layer.
      - ``test_top_errors.sequence_gaps``; ``test_kvpage.test_gap_bound``;
-       cover run of ``make formal``
+       ``make formal-kvpage-begin`` (at most ``WindowLen + 2`` page operations
+       per layer, unbounded, at four pages and one layer);
+       ``make formal-kvpage-cover``
    * - R9
      - The frame's own slot as a separate block filled both smax score buffers
        at each head boundary and stalled the MAC about 16 cycles a head.
@@ -152,8 +159,11 @@ status of each test is in the known-issues list of the README.
        frame after a good reload was a fallback frame.
      - medium
      - An uncorrectable word that the scrubber reports while a load runs is
-       dropped.
-     - ``test_top_review.scrub_error_meets_load``
+       dropped. The load start also drops a request raised in its own cycle
+       and discards a scrubber read in flight.
+     - ``test_top_review.scrub_error_meets_load`` (LOAD write swept across
+       the scrubber's read, the same-cycle request and the read in flight
+       logged and required)
    * - D2
      - A deadline that expired while the cache was still busy with the
        previous frame's write-backs aborted the frame before its begin was
@@ -163,4 +173,26 @@ status of each test is in the known-issues list of the README.
      - After the drain the sequencer issues the begin that was not taken, then
        the skip, so every dispatched frame is a cache frame with its flush
        applied.
-     - ``test_top_review.flush_on_aborted_frame``
+     - ``test_top_review.flush_on_aborted_frame``;
+       ``test_top_review.flush_abort_sweep`` (the abort in every cycle from
+       six before the begin is taken to two after its last page operation)
+   * - D3
+     - An uncorrectable weight word stayed in the RAM until the next load, and
+       the scrubber reported it again on every pass, so the counter, the log
+       and the interrupt repeated without end while the host reloaded.
+     - medium
+     - The first uncorrectable word after a good load clears WEIGHTS_VALID,
+       which stops the scrubber, and no further one is reported until a load
+       with a matching CRC. The scrubber then starts again at line 0.
+     - ``test_top_review.weight_ue_reported_once``;
+       ``test_top_weight_errors.scrub_ue_reported_once`` and
+       ``stream_ue_reported_once``
+   * - D4
+     - A weight command with more corrected lines than the four-entry
+       write-back queue drops the extra write-backs (W_WB_DROP), so those
+       lines keep their single-bit error in the RAM.
+     - low
+     - No change to the RAM path. The scrubber corrects and writes back each
+       such line when it next reaches it, and every stream read corrects and
+       queues it again until then. The weight-store notes state this.
+     - ``test_top_weight_errors.write_back_queue_full``
