@@ -2,7 +2,7 @@
 # Gate-level simulation of the synthesized netlist with the project's RAM models, on the simulator
 # (Poppy): the reset check in four states with every register and RAM word at X, then the cocotb
 # test with a full window in Poppy's compiled two-state mode from a random start state. The
-# four-state run managed under 25 cycles a second with cocotb, the compiled one 1,400 to 1,900.
+# four-state run managed under 25 cycles a second with cocotb, the compiled one 1,400 to 3,900.
 # usage: run_gls.sh BUILD_DIR NETLIST CELL_DIR [reset|test|all]
 set -euo pipefail
 build=$1
