@@ -934,6 +934,30 @@ class Engine:
             self._count("EvWWbDrop", line, statuses.index(secded.CORRECTED), self._frame_seq())
             self.wgt_ram[line] = raw
 
+    def flip_before_write_back(self, line, data_bits=(), check_bits=()):
+        """Bits that flip in a line of the last frame's write-back queue after the stream read it
+        and before the engine's re-read.
+
+        The re-read decodes the line as it then is. A line with an uncorrectable word is reported
+        like a scrubber find while the weights are valid, and is left as it is. Otherwise it is
+        written back corrected, and its corrected word is not counted again."""
+        assert line in self._corrected, f"line {line} was not corrected in the last frame"
+        data, check = self._corrected.pop(line)
+        for bit in data_bits:
+            data ^= 1 << bit
+        for bit in check_bits:
+            check ^= 1 << bit
+        statuses, fixed = decode_line(data, check)
+        if secded.UNCORRECTABLE not in statuses:
+            self.wgt_ram[line] = reencode(fixed)
+            self._shadow[line] = self.wgt_ram[line]
+            return
+        if self.weights_valid:
+            self._count("EvWScrubUe", line, statuses.index(secded.UNCORRECTABLE), self._frame_seq())
+            self.scrub_bypass = True
+            self._weight_ue()
+        self.wgt_ram[line] = (data, check)
+
     def scrub(self, lines=None):
         """Effect of the background scrubber reading weight lines, by default one pass
         from where it stands.

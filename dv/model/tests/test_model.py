@@ -361,6 +361,42 @@ def test_weight_write_back_drops_found_by_scrubber(weights, feats):
     assert engine.counters["EvWCe"] == 15
 
 
+def test_write_back_reread_finds_ue(weights, feats):
+    engine = loaded(weights)
+    engine.frame(0, feats[0])
+    line = 60
+    engine.inject_weight(line, data_bits=[128 + 9])
+    raw = engine.wgt_ram[line]
+    assert not engine.frame(1, feats[1]).fallback
+    assert engine.counters["EvWCe"] == 1
+
+    # a second bit in the same word before the re-read
+    engine.flip_before_write_back(line, data_bits=[128 + 40])
+    assert counts(engine, "EvWCe", "EvWScrubUe", "EvWUe") == [1, 1, 0]
+    assert engine.log[-1] == ("EvWScrubUe", 0, None, None, line, 2, 1)
+    assert engine.wgt_ram[line] == (raw[0] ^ 1 << (128 + 40), raw[1])
+    assert not engine.weights_valid
+    for seq in range(2, 5):
+        engine.scrub()
+        assert engine.frame(seq, feats[seq]).fallback
+    assert len(engine.log) == 2
+    assert reload(engine, weights)
+    assert not engine.frame(5, feats[5]).fallback
+    assert counts(engine, "EvWCe", "EvWScrubUe", "EvWUe") == [1, 1, 0]
+
+
+def test_write_back_reread_still_correctable(weights, feats):
+    engine = loaded(weights)
+    clean = engine.wgt_ram[61]
+    engine.inject_weight(61, data_bits=[9])
+    engine.frame(0, feats[0])
+    engine.flip_before_write_back(61, data_bits=[64 + 3])
+    assert engine.wgt_ram[61] == clean and engine.weights_valid
+    assert counts(engine, "EvWCe", "EvWScrubUe") == [1, 0]
+    engine.frame(1, feats[1])
+    assert engine.counters["EvWCe"] == 1
+
+
 def test_sequence_gaps(weights, feats):
     engine = loaded(weights)
     engine.frame(100, feats[0])
