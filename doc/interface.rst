@@ -491,6 +491,10 @@ CTRL
      - RW
      - run the weight scrubber while the weights are valid
 
+Note that CTRL is written as a whole. A write that sets LOAD or FLUSH also
+writes SCRUB_EN, so a write of LOAD alone turns the scrubber off. Software
+sets SCRUB_EN in the same write as LOAD or FLUSH to keep the scrubber running.
+
 STATUS
 ~~~~~~
 
