@@ -63,9 +63,13 @@ Test plan
      - an uncorrectable weight word found by the scrubber and one hit by the
        stream, each reported once (one count, one record, one ERROR
        interrupt) with the scrubber stopped for several passes and restarted
-       at line 0 by a good reload; ten corrected lines in one command that
-       overflow the write-back queue, with every dropped line rewritten by the
-       next scrub pass
+       at line 0 by a good reload; an uncorrectable word that a write-back
+       re-read finds after the stream corrected the line; ten corrected lines
+       in one command that overflow the write-back queue, with the scrubber
+       off and with it running through the frame, every dropped line
+       rewritten by the next scrub pass; a reload started on the ERROR
+       interrupt while frames arrive on a fixed period, with one mask per
+       frame in order and the scrubber restarted at line 0
      - ``make test-top-test_top_weight_errors``
    * - errors
      - KV errors in closed, ping and pong pages (with commit and with abort),
