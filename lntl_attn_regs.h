@@ -61,7 +61,7 @@
 
 /* RESET VALUES */
 #define LNTL_ID_VALUE                    0x4C4E0100u
-#define LNTL_DEADLINE_RESET              18000u
+#define LNTL_DEADLINE_RESET              17000u
 #define LNTL_SCRUB_INTERVAL_RESET        256u
 
 /* ID */

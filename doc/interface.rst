@@ -354,7 +354,7 @@ one-cycle pulse (reads 0), W1C write one to clear, WC any write clears.
    * - 0x00C
      - DEADLINE
      - RW
-     - 18,000
+     - 17,000
      - frame deadline in cycles from dispatch (bits 19:0)
    * - 0x010
      - LOAD_ADDR

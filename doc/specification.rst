@@ -323,8 +323,10 @@ Bypass
 Watchdog and abort
 ~~~~~~~~~~~~~~~~~~
 
-- The watchdog counts from dispatch against the DEADLINE register (18,000
-  cycles after reset), sampled at dispatch.
+- The watchdog counts from dispatch against the DEADLINE register, sampled at
+  dispatch. Its reset value of 17,000 cycles keeps an expired frame's mask
+  within the 18,000-cycle latency target, and is about 5,500 cycles above the
+  longest network frame.
 - The sequencer hands the mask slot to the output and commits the KV cache in
   one cycle, and the watchdog stops in that cycle. If it expires in that same
   cycle, the commit wins.

@@ -50,7 +50,7 @@ module lntl_csr
 
   // FIELDS AND RESET VALUES
   localparam logic [31:0] IdValue = 32'h4C4E_0100;
-  localparam logic [DeadlineW-1:0] DeadlineReset = DeadlineW'(18000);
+  localparam logic [DeadlineW-1:0] DeadlineReset = DeadlineW'(17000);
   localparam logic [15:0] ScrubIntervalReset = 16'd256;
   localparam int unsigned LoadAlignW = 5;  // 32-byte lines
   localparam int unsigned CtrlLoad = 0;
