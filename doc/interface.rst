@@ -354,7 +354,7 @@ one-cycle pulse (reads 0), W1C write one to clear, WC any write clears.
    * - 0x00C
      - DEADLINE
      - RW
-     - 18,000
+     - 17,000
      - frame deadline in cycles from dispatch (bits 19:0)
    * - 0x010
      - LOAD_ADDR
@@ -490,6 +490,10 @@ CTRL
      - SCRUB_EN
      - RW
      - run the weight scrubber while the weights are valid
+
+Note that CTRL is written as a whole. A write that sets LOAD or FLUSH also
+writes SCRUB_EN, so a write of LOAD alone turns the scrubber off. Software
+sets SCRUB_EN in the same write as LOAD or FLUSH to keep the scrubber running.
 
 STATUS
 ~~~~~~

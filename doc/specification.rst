@@ -323,8 +323,10 @@ Bypass
 Watchdog and abort
 ~~~~~~~~~~~~~~~~~~
 
-- The watchdog counts from dispatch against the DEADLINE register (18,000
-  cycles after reset), sampled at dispatch.
+- The watchdog counts from dispatch against the DEADLINE register, sampled at
+  dispatch. Its reset value of 17,000 cycles keeps an expired frame's mask
+  within the 18,000-cycle latency target, and is about 5,500 cycles above the
+  longest network frame.
 - The sequencer hands the mask slot to the output and commits the KV cache in
   one cycle, and the watchdog stops in that cycle. If it expires in that same
   cycle, the commit wins.
@@ -382,5 +384,5 @@ Budgets
 - Storage is 56 macros (28 pairs of fakeram7_256x256 and fakeram7_256x32): 18
   weight banks and 5 K and 5 V banks.
 - At 1,876 ps a pipeline stage holds at most one 32-bit carry-propagate add.
-  The LNS8 output converter takes two stages, ECC decode one stage after the
-  macro register, and the 64-bit CRC-32 one stage.
+  The LNS8 output converter takes three stages, ECC decode one stage after
+  the macro register, and the 64-bit CRC-32 one stage.

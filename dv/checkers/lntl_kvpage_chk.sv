@@ -71,7 +71,23 @@ module lntl_kvpage_chk
     input logic [       4:0]                key_fifo_count,
     input logic [       4:0]                value_fifo_count,
     input logic [       4:0]                event_count,
-    input logic [       3:0]                writeback_count
+    input logic [       3:0]                writeback_count,
+
+    // PAGE OPERATIONS AND BAD PAGES
+    input logic [  LayerW-1:0] table_layer,
+    input logic                page_release,
+    input logic [NumPages-1:0] bad,
+    input logic [NumPages-1:0] bad_set,
+
+    // DECODED LINES OF THE PLAYERS
+    input logic [1:0]                result_valid,
+    input logic [1:0]                result_own,
+    input logic [1:0]                result_closed,
+    input logic [1:0]                result_ping,
+    input logic [1:0][    PageW-1:0] result_page,
+    input logic [1:0][PageLineW-1:0] result_line,
+    input logic [1:0][          1:0] result_slots,
+    input logic [1:0][          1:0] result_ok
 );
 
   localparam int unsigned LinesPerHead = PageLines / Heads;
@@ -341,6 +357,158 @@ module lntl_kvpage_chk
       begin_accept |-> ##[1:BeginBound] table_idle)
   else $error("begin took more than %0d cycles", BeginBound);
 
+  // BOUNDS SHARED WITH THE FORMAL HARNESS
+  // A close that keeps the ping shows as a longer closed list in the next cycle, still inside the
+  // layer's steps.
+  localparam int unsigned LayerOpsBound = WindowLen + 2;
+  localparam int unsigned DrainBase = 10;
+  localparam int unsigned DrainPerWriteback = 5;
+  localparam int unsigned DrainPerBadPage = 72;
+  localparam int unsigned AbortBound = DrainBase + DrainPerWriteback * 8 +
+      DrainPerBadPage * NumPages;
+
+  logic [NumLayers-1:0][CountW-1:0] count_q;
+  logic [LayerW-1:0] table_layer_q;
+  logic in_begin_q;
+  logic [7:0] layer_ops_q;
+  logic [7:0] layer_ops;
+  logic appended;
+
+  always_comb begin
+    appended = 1'b0;
+    for (int l = 0; l < NumLayers; l++) begin
+      appended = appended || closed_count[l] > count_q[l];
+    end
+  end
+
+  assign layer_ops = ((table_layer != table_layer_q) ? 8'd0 : layer_ops_q) + 8'(page_release) +
+      8'(alloc) + 8'(appended);
+
+  always_ff @(posedge clk_i) begin
+    count_q <= closed_count;
+    table_layer_q <= table_layer;
+    if (!rst_ni) begin
+      in_begin_q  <= 1'b0;
+      layer_ops_q <= '0;
+    end else if (begin_accept) begin
+      in_begin_q  <= 1'b1;
+      layer_ops_q <= '0;
+    end else if (in_begin_q && !table_idle) begin
+      layer_ops_q <= layer_ops;
+    end else begin
+      in_begin_q <= 1'b0;
+    end
+  end
+
+  logic closed_count_ok;
+
+  always_comb begin
+    closed_count_ok = 1'b1;
+    for (int l = 0; l < NumLayers; l++) begin
+      closed_count_ok = closed_count_ok && closed_count[l] <= CountW'(ClosedMax);
+    end
+  end
+
+  a_closed_count :
+  assert property (@(posedge clk_i) disable iff (!checks_on) closed_count_ok)
+  else $error("closed list longer than %0d pages", ClosedMax);
+
+  a_begin_layer_ops :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      in_begin_q && !table_idle |-> layer_ops <= 8'(LayerOpsBound))
+  else $error("a begin did more than %0d page operations in one layer", LayerOpsBound);
+
+  // The frame-end budget grows by one bad page for every page that turns bad during the work.
+  logic [15:0] drain_cycles_q;
+  logic [15:0] drain_budget_q;
+  logic [15:0] new_bad;
+
+  always_comb begin
+    new_bad = '0;
+    for (int p = 0; p < NumPages; p++) begin
+      new_bad = new_bad + 16'(bad_set[p] && !bad[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      drain_cycles_q <= '0;
+      drain_budget_q <= '0;
+    end else if (end_accept) begin
+      drain_cycles_q <= 16'd1;
+      drain_budget_q <= 16'(DrainBase) + 16'(DrainPerWriteback) * 16'(writeback_count) +
+          16'(DrainPerBadPage) * (16'($countones(
+          bad
+      )) + new_bad);
+    end else if (drain_cycles_q != '0 && !idle) begin
+      drain_cycles_q <= drain_cycles_q + 16'd1;
+      drain_budget_q <= drain_budget_q + 16'(DrainPerBadPage) * new_bad;
+    end else begin
+      drain_cycles_q <= '0;
+    end
+  end
+
+  a_frame_end_bound :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      drain_cycles_q != '0 && !idle |-> drain_cycles_q < drain_budget_q)
+  else $error("frame-end work ran past 10 + 5 Q + 72 B cycles");
+
+  // a half-line leaves the decode stage marked valid only for a valid slot of the table
+  logic [1:0] result_tag_ok;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      logic [$clog2(LinesPerHead)-1:0] line;
+      logic found;
+      line  = result_line[s][$clog2(LinesPerHead)-1:0];
+      found = 1'b0;
+      for (int k = 0; k < ClosedMax; k++) begin
+        if (CountW'(k) < closed_count[pass_layer] &&
+            closed_page[pass_layer][k] == result_page[s] &&
+            closed_mask[pass_layer][k][2*line+:2] == result_slots[s]) begin
+          found = result_closed[s];
+        end
+      end
+      if (ping_valid[pass_layer] && ping_page[pass_layer] == result_page[s] &&
+          ping_mask[pass_layer][2*line+:2] == result_slots[s]) begin
+        found = found || result_ping[s];
+      end
+      result_tag_ok[s] = found && (result_ok[s] & ~result_slots[s]) == '0;
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_result
+    a_result_slots :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+        result_valid[s] && !result_own[s] |-> result_tag_ok[s])
+    else $error("a decoded half-line is marked valid outside the valid slots of its page");
+  end
+
+  // an abort while the tables rest drops the pass at once
+  a_abort_at_rest :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      abort && table_idle && !accept |=> idle)
+  else $error("KV cache still busy in the cycle after an abort");
+
+  logic [15:0] abort_cycles_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      abort_cycles_q <= '0;
+    end else if (abort && !idle && abort_cycles_q == '0) begin
+      abort_cycles_q <= 16'd1;
+    end else if (abort_cycles_q != '0 && !idle) begin
+      abort_cycles_q <= abort_cycles_q + 16'd1;
+    end else begin
+      abort_cycles_q <= '0;
+    end
+  end
+
+  a_abort_idle_bound :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      abort_cycles_q != '0 && !idle |-> abort_cycles_q < 16'(AbortBound))
+  else $error("KV cache not idle %0d cycles after an abort", AbortBound);
+
 endmodule
 
 bind lntl_kvpage lntl_kvpage_chk #(
@@ -402,5 +570,17 @@ bind lntl_kvpage lntl_kvpage_chk #(
     .key_fifo_count  (5'(u_key_pass.fifo_count_q)),
     .value_fifo_count(5'(u_value_pass.fifo_count_q)),
     .event_count     (5'(u_event.count_q)),
-    .writeback_count (4'(u_repair.queue_count_q))
+    .writeback_count (4'(u_repair.queue_count_q)),
+    .table_layer     (u_table.layer_q),
+    .page_release    (u_table.release_en),
+    .bad             (bad),
+    .bad_set         (bad_set),
+    .result_valid    (result_valid),
+    .result_own      (result_own),
+    .result_closed   (result_closed),
+    .result_ping     (result_ping),
+    .result_page     (result_page),
+    .result_line     (result_line),
+    .result_slots    (result_slots),
+    .result_ok       ({u_value_pass.slot_ok, u_key_pass.slot_ok})
 );
