@@ -1,17 +1,23 @@
 """Draws RTL lines for the mutant table and picks each one's fault.
 
-Lines are drawn once with shuf from a fixed random source, half from control
-logic and half from datapath logic. Existing rows are kept; a new draw only adds
-rows. Usage: draw.py COUNT_CONTROL COUNT_DATA SEED
+Lines are drawn once with shuf, half from control logic and half from datapath
+logic. The random source is a SHAKE-256 stream of the seed, so a draw is
+reproduced from the seed alone. Existing rows are kept and a line already in the
+table is never drawn again, so a new draw only adds rows.
+Usage: draw.py COUNT_CONTROL COUNT_DATA SEED
 """
 
 import csv
+import hashlib
 import re
 import subprocess
 import sys
+import tempfile
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+FILE_LIST = ROOT / "rtl" / "lntl_attn.f"
+SOURCE_BYTES = 1 << 20
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
 
@@ -84,7 +90,8 @@ def mutate(text):
 
 def candidates():
     rows = []
-    files = sorted(p for p in (ROOT / "rtl").glob("lntl_*.sv")
+    shipped = [ROOT / "rtl" / name.strip() for name in FILE_LIST.read_text().split() if name.strip()]
+    files = sorted(p for p in shipped
                    if not p.stem.endswith("_if") and p.stem not in ("lntl_pkg", "lntl_tab_pkg", "lntl_attn"))
     for path in files:
         lines = path.read_text().splitlines()
@@ -102,13 +109,14 @@ def candidates():
     return rows
 
 
-def shuf(items, count, seed):
-    source = ROOT / "build" / f"shuf-seed-{seed}"
-    source.parent.mkdir(parents=True, exist_ok=True)
-    source.write_bytes((str(seed) * 4096).encode())
-    text = "\n".join(str(i) for i in range(len(items))) + "\n"
-    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
-                         input=text, capture_output=True, text=True, check=True).stdout
+def shuf(items, count, seed, stream):
+    key = f"lntl-mutants:{seed}:{stream}".encode()
+    with tempfile.NamedTemporaryFile(prefix="shuf-source-") as source:
+        source.write(hashlib.shake_256(key).digest(SOURCE_BYTES))
+        source.flush()
+        text = "\n".join(str(i) for i in range(len(items))) + "\n"
+        out = subprocess.run(["shuf", "-n", str(count), f"--random-source={source.name}"],
+                             input=text, capture_output=True, text=True, check=True).stdout
     return [items[int(i)] for i in out.split()]
 
 
@@ -118,10 +126,12 @@ def main():
     if TABLE.exists():
         with TABLE.open() as handle:
             existing = list(csv.DictReader(handle))
-    taken = {(row["file"], int(row["line"])) for row in existing}
-    pool = [c for c in candidates() if (c[0], c[1]) not in taken]
-    drawn = (shuf([c for c in pool if c[2] == "control"], count_control, seed)
-             + shuf([c for c in pool if c[2] == "data"], count_data, seed))
+    taken_lines = {(row["file"], int(row["line"])) for row in existing}
+    taken_texts = {(row["file"], row["old"]) for row in existing}
+    pool = [c for c in candidates()
+            if (c[0], c[1]) not in taken_lines and (c[0], c[3].strip()) not in taken_texts]
+    drawn = (shuf([c for c in pool if c[2] == "control"], count_control, seed, "control")
+             + shuf([c for c in pool if c[2] == "data"], count_data, seed, "data"))
     next_id = 1 + max((int(row["id"]) for row in existing), default=0)
     for path, number, kind, old, new in drawn:
         existing.append({"id": next_id, "file": path, "line": number, "kind": kind,
