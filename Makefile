@@ -14,7 +14,7 @@ SIM_TOP_BENCH := lntl_attn_tb  # clock generated in the simulator, about twice a
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
 
-.PHONY: flow-home ci formal mutants lint lint-verilator lint-slang elab synth coverage test test-model test-units test-top \
+.PHONY: flow-home ci formal mutants mutants-proofs lint lint-verilator lint-slang elab synth coverage test test-model test-units test-top \
         $(addprefix test-unit-,$(UNIT_BENCHES)) $(addprefix test-top-,$(TOP_MODULES)) clean
 
 ci: lint test elab formal mutants
@@ -89,10 +89,14 @@ formal:
 
 # MUTANTS (deliberate test bugs, each applied to a copy)
 MUTANT_UNITS ?=
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= 3
 
 mutants:
-	python3 dv/mutants/run.py $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) --jobs $(MUTANT_JOBS)
+	python3 dv/mutants/run.py $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) --jobs $(MUTANT_JOBS) --build $(BUILD)
+
+# the equivalence proofs of the mutant table alone
+mutants-proofs:
+	python3 dv/mutants/run.py --proofs --jobs $(MUTANT_JOBS) --build $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,23 +1,31 @@
 """Applies each mutant of the table to a copy of the project and runs its test.
 
-A mutant is killed when its test reports a failure (a cycle watchdog counts). A
-copy that does not build, or a run that ends by wall-clock time-out, is no kill.
-The test column is a make target, optionally followed by a colon and a cocotb
-test filter. Usage: run.py [--units PREFIX,...] [--ids N,...] [--jobs N]
+A mutant is killed when its test reports a failure that is not a known issue (a
+cycle watchdog counts). A copy that does not build, a run that ends by wall-clock
+time-out, a line that is gone and a filter that selects no test all fail the run,
+as does a survivor that is not waived. The test column is a make target,
+optionally followed by a colon and a cocotb test filter, or eqy:NAME for a mutant
+proved equivalent by eqy with dv/mutants/NAME.eqy, which reads the unmutated
+sources from gold/ and the mutated ones from gate/ and passes only on PASS.
+Usage: run.py [--units PREFIX,...] [--ids N,...] [--proofs] [--jobs N] [--build DIR]
 """
 
 import argparse
 import csv
+import io
 import os
+import re
 import shutil
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
+TABLE_PATH = "dv/mutants/table.csv"
 COPY_PARTS = ["rtl", "dv", "tools", "Makefile"]
 TIME_LIMIT = 1200
 MAX_WAIVED = 2
@@ -35,23 +43,76 @@ def copy_tree(target):
             shutil.copy2(source, target / part)
 
 
-def apply(target, row):
-    """Mutates the drawn line; a line that moved is found by its text, nearest first."""
-    path = target / row["file"]
-    if not path.exists():
-        return False
-    lines = path.read_text().splitlines(keepends=True)
-    drawn = int(row["line"]) - 1
+# LINE TRACKING
+def git(*args):
+    result = subprocess.run(["git", "-C", str(ROOT), *args], capture_output=True, text=True)
+    return result.stdout if result.returncode == 0 else None
+
+
+def draw_commits():
+    """The commit in which each row first entered the table."""
+    log = git("log", "--reverse", "--format=%H", "--", TABLE_PATH)
+    first = {}
+    for commit in (log or "").split():
+        text = git("show", f"{commit}:{TABLE_PATH}")
+        if text is None:
+            continue
+        for row in csv.DictReader(io.StringIO(text)):
+            first.setdefault(row["id"], commit)
+    return first
+
+
+def track(commit, path, number):
+    """Maps a line of path at commit to the working tree, or None if it was changed."""
+    diff = git("diff", "-U0", commit, "--", path)
+    if diff is None:
+        return None
+    shift = 0
+    for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        old_start, old_count = int(match[1]), int(match[2] or 1)
+        new_start, new_count = int(match[3]), int(match[4] or 1)
+        if old_count == 0:
+            old_start += 1
+        if new_count == 0:
+            new_start += 1
+        if number < old_start:
+            break
+        if number < old_start + old_count:
+            return None
+        shift = (new_start + new_count) - (old_start + old_count)
+    return number + shift
+
+
+def locate(row, lines, commit):
+    """The drawn line, followed through later commits; a line that moved is found by its text, nearest first."""
+    drawn = int(row["line"])
+    if commit:
+        tracked = track(commit, row["file"], drawn)
+        if tracked is not None and 0 < tracked <= len(lines) and lines[tracked - 1].strip() == row["old"]:
+            return tracked - 1
+        if tracked is not None:
+            drawn = tracked
     matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
     if not matches:
-        return False
-    number = min(matches, key=lambda i: abs(i - drawn))
+        return None
+    return min(matches, key=lambda i: abs(i - (drawn - 1)))
+
+
+def apply(target, row, commit):
+    path = target / row["file"]
+    if not path.exists():
+        return None
+    lines = path.read_text().splitlines(keepends=True)
+    number = locate(row, lines, commit)
+    if number is None:
+        return None
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    return True
+    return number + 1
 
 
+# RESULTS
 def known_issues():
     path = ROOT / "dv" / "known_issues.txt"
     lines = [line.strip() for line in path.read_text().splitlines()]
@@ -64,49 +125,16 @@ def outcome(build):
     if not results:
         return "no-build"
     known = known_issues()
+    cases = 0
     for result in results:
         root = ET.parse(result).getroot()
         for case in root.iter("testcase"):
+            cases += 1
             name = f"{case.get('classname')}.{case.get('name')}"
             failed = case.find("failure") is not None or case.find("error") is not None
             if failed and name not in known:
                 return "killed"
-    return "survived"
-
-
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--units", default="")
-    parser.add_argument("--ids", default="")
-    parser.add_argument("--jobs", type=int, default=2)
-    args = parser.parse_args()
-    with TABLE.open() as handle:
-        rows = list(csv.DictReader(handle))
-    if args.units:
-        prefixes = tuple(args.units.split(","))
-        rows = [r for r in rows if Path(r["file"]).stem.startswith(prefixes)]
-    if args.ids:
-        ids = set(args.ids.split(","))
-        rows = [r for r in rows if r["id"] in ids]
-    if not rows:
-        print("FAIL: no mutant selected")
-        return 1
-    waived = waivers()
-    if len(waived) > MAX_WAIVED:
-        print(f"FAIL: {len(waived)} mutants waived, at most {MAX_WAIVED} allowed")
-        return 1
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(run_one, rows))
-    survivors = 0
-    for row, result in zip(rows, results):
-        if result == "killed":
-            continue
-        if result == "survived" and row["id"] in waived:
-            print(f"mutant {row['id']} survives and is waived: {waived[row['id']]}")
-            continue
-        survivors += 1
-    print(f"{len(rows) - survivors} passed, {survivors} failed")
-    return 1 if survivors else 0
+    return "survived" if cases else "no test"
 
 
 def waivers():
@@ -121,24 +149,100 @@ def waivers():
     return waived
 
 
-def run_one(row):
-    target = ROOT / "build" / "mutants" / f"m{row['id']}"
+def prove(target, name):
+    """Runs eqy on the unmutated sources (gold) against the mutated copy (gate)."""
+    gold = target / "gold"
+    gold.mkdir()
+    for part in ("rtl", "dv"):
+        shutil.copytree(ROOT / part, gold / part, ignore=shutil.ignore_patterns("__pycache__"))
+    (target / "gate").symlink_to(target)
+    config = ROOT / "dv" / "mutants" / f"{name}.eqy"
+    with (target / "eqy.log").open("w") as log:
+        try:
+            done = subprocess.run(["eqy", "-f", "-d", "proof", str(config)], cwd=target,
+                                  stdout=log, stderr=subprocess.STDOUT, timeout=TIME_LIMIT)
+        except subprocess.TimeoutExpired:
+            return "timeout"
+    verdicts = [word for word in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
+                if (target / "proof" / word).exists()]
+    if done.returncode == 0 and verdicts == ["PASS"]:
+        return "equivalent"
+    return f"proof {'/'.join(verdicts) or 'error'}"
+
+
+def run_one(row, build, commit):
+    target = build / f"m{row['id']}"
     copy_tree(target)
-    if not apply(target, row):
+    start = time.monotonic()
+    number = apply(target, row, commit)
+    if number is None:
         result = "line gone"
+    elif row["test"].startswith("eqy:"):
+        result = prove(target, row["test"].partition(":")[2])
     else:
         make_target, _, test_filter = row["test"].partition(":")
         env = dict(os.environ)
+        env.pop("COCOTB_TEST_FILTER", None)
         if test_filter:
             env["COCOTB_TEST_FILTER"] = test_filter
-        try:
-            subprocess.run(["make", "-C", str(target), make_target, f"BUILD={target}/build"],
-                           capture_output=True, text=True, timeout=TIME_LIMIT, env=env)
-            result = outcome(target / "build")
-        except subprocess.TimeoutExpired:
-            result = "timeout"
-    print(f"mutant {row['id']} {row['file']}:{row['line']} {row['test']}: {result}", flush=True)
-    return result
+        with (target / "run.log").open("w") as log:
+            try:
+                subprocess.run(["make", "-C", str(target), make_target, f"BUILD={target}/build"],
+                               stdout=log, stderr=subprocess.STDOUT, timeout=TIME_LIMIT, env=env)
+                result = outcome(target / "build")
+            except subprocess.TimeoutExpired:
+                result = "timeout"
+    seconds = time.monotonic() - start
+    print(f"mutant {row['id']} {row['file']}:{number or row['line']} {row['test']}: {result} "
+          f"({seconds:.0f} s)", flush=True)
+    return result, seconds
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", default="")
+    parser.add_argument("--ids", default="")
+    parser.add_argument("--proofs", action="store_true", help="only the rows proved by eqy")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--build", default=os.environ.get("BUILD", str(ROOT / "build")))
+    args = parser.parse_args()
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader(handle))
+    if args.units:
+        prefixes = tuple(args.units.split(","))
+        rows = [r for r in rows if Path(r["file"]).stem.startswith(prefixes)]
+    if args.ids:
+        ids = set(args.ids.split(","))
+        rows = [r for r in rows if r["id"] in ids]
+    if args.proofs:
+        rows = [r for r in rows if r["test"].startswith("eqy:")]
+    if not rows:
+        print("FAIL: no mutant selected")
+        return 1
+    waived = waivers()
+    if len(waived) > MAX_WAIVED:
+        print(f"FAIL: {len(waived)} mutants waived, at most {MAX_WAIVED} allowed")
+        return 1
+    commits = draw_commits()
+    if not commits:
+        print("warning: no history of the table, so moved lines are found by their text alone")
+    build = Path(args.build).resolve() / "mutants"
+    start = time.monotonic()
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_one(row, build, commits.get(row["id"])), rows))
+    failures = 0
+    for row, (result, _) in zip(rows, results):
+        if result in ("killed", "equivalent"):
+            continue
+        if result == "survived" and row["id"] in waived:
+            print(f"mutant {row['id']} survives and is waived: {waived[row['id']]}")
+            continue
+        print(f"FAIL: mutant {row['id']} {result}")
+        failures += 1
+    busy = sum(seconds for _, seconds in results)
+    print(f"{len(rows) - failures} passed, {failures} failed, "
+          f"{time.monotonic() - start:.0f} s wall, {busy:.0f} s of runs at {args.jobs} jobs")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
