@@ -1,14 +1,16 @@
 [gold]
-read_slang gold/rtl/lntl_tab_pkg.sv gold/rtl/lntl_pkg.sv gold/rtl/lntl_event_if.sv gold/rtl/lntl_kv_event.sv gold/dv/mutants/lntl_kv_event_flat.sv --top lntl_kv_event_flat
+read_slang -Wno-error=range-oob gold/rtl/lntl_tab_pkg.sv gold/rtl/lntl_pkg.sv gold/rtl/lntl_event_if.sv gold/rtl/lntl_kv_event.sv gold/dv/mutants/lntl_kv_event_flat.sv --top lntl_kv_event_flat
 prep -flatten -top lntl_kv_event_flat
 memory_map
 opt_clean
+setundef -zero -init
 
 [gate]
-read_slang gate/rtl/lntl_tab_pkg.sv gate/rtl/lntl_pkg.sv gate/rtl/lntl_event_if.sv gate/rtl/lntl_kv_event.sv gold/dv/mutants/lntl_kv_event_flat.sv --top lntl_kv_event_flat
+read_slang -Wno-error=range-oob gate/rtl/lntl_tab_pkg.sv gate/rtl/lntl_pkg.sv gate/rtl/lntl_event_if.sv gate/rtl/lntl_kv_event.sv gold/dv/mutants/lntl_kv_event_flat.sv --top lntl_kv_event_flat
 prep -flatten -top lntl_kv_event_flat
 memory_map
 opt_clean
+setundef -zero -init
 
 [match *]
 gold-nomatch u_event.emit_word
@@ -18,9 +20,10 @@ gate-nomatch u_event.emit_bit
 
 [strategy sat]
 use sat
-depth 5
+depth 3
 
-[strategy sby]
+[strategy pdr]
 use sby
-depth 5
-engine smtbmc bitwuzla
+engine abc pdr
+xprop off
+pin *

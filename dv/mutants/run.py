@@ -26,21 +26,24 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
 TABLE_PATH = "dv/mutants/table.csv"
-COPY_PARTS = ["rtl", "dv", "tools", "Makefile"]
+SKIP_PARTS = {".git", "build"}
 TIME_LIMIT = 1200
 MAX_WAIVED = 2
 
 
 def copy_tree(target):
+    """Copies the whole project, so a test never fails for a file left behind."""
     if target.exists():
         shutil.rmtree(target)
     target.mkdir(parents=True)
-    for part in COPY_PARTS:
-        source = ROOT / part
+    for source in ROOT.iterdir():
+        if source.name in SKIP_PARTS or target.resolve().is_relative_to(source.resolve()):
+            continue
         if source.is_dir():
-            shutil.copytree(source, target / part, ignore=shutil.ignore_patterns("__pycache__"))
+            shutil.copytree(source, target / source.name, symlinks=True,
+                            ignore=shutil.ignore_patterns("__pycache__", "build"))
         else:
-            shutil.copy2(source, target / part)
+            shutil.copy2(source, target / source.name)
 
 
 # LINE TRACKING
@@ -170,11 +173,11 @@ def prove(target, name):
     return f"proof {'/'.join(verdicts) or 'error'}"
 
 
-def run_one(row, build, commit):
-    target = build / f"m{row['id']}"
+def run_one(row, build, commit, baseline=False):
+    target = build / f"{'b' if baseline else 'm'}{row['id']}"
     copy_tree(target)
     start = time.monotonic()
-    number = apply(target, row, commit)
+    number = int(row["line"]) if baseline else apply(target, row, commit)
     if number is None:
         result = "line gone"
     elif row["test"].startswith("eqy:"):
@@ -184,7 +187,8 @@ def run_one(row, build, commit):
         env = dict(os.environ)
         env.pop("COCOTB_TEST_FILTER", None)
         if test_filter:
-            env["COCOTB_TEST_FILTER"] = test_filter
+            names = "|".join(re.escape(name) for name in test_filter.split("|"))
+            env["COCOTB_TEST_FILTER"] = rf"\.(?:{names})$"
         with (target / "run.log").open("w") as log:
             try:
                 subprocess.run(["make", "-C", str(target), make_target, f"BUILD={target}/build"],
@@ -203,6 +207,8 @@ def main():
     parser.add_argument("--units", default="")
     parser.add_argument("--ids", default="")
     parser.add_argument("--proofs", action="store_true", help="only the rows proved by eqy")
+    parser.add_argument("--baseline", action="store_true",
+                        help="run the selected rows' tests on unmutated copies; every one must pass")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--build", default=os.environ.get("BUILD", str(ROOT / "build")))
     args = parser.parse_args()
@@ -228,8 +234,14 @@ def main():
         print("warning: no history of the table, so moved lines are found by their text alone")
     build = Path(args.build).resolve() / "mutants"
     start = time.monotonic()
+    if args.baseline:
+        rows = [r for r in rows if not r["test"].startswith("eqy:")]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, build, commits.get(row["id"])), rows))
+        results = list(pool.map(lambda row: run_one(row, build, commits.get(row["id"]), args.baseline), rows))
+    if args.baseline:
+        bad = [row["id"] for row, (result, _) in zip(rows, results) if result != "survived"]
+        print(f"baseline: {len(rows) - len(bad)} unmutated runs passed" + (f", failed: {bad}" if bad else ""))
+        return 1 if bad else 0
     failures = 0
     for row, (result, _) in zip(rows, results):
         if result in ("killed", "equivalent"):

@@ -1,0 +1,50 @@
+[gold]
+read_slang -Wno-error=range-oob gold/rtl/lntl_tab_pkg.sv gold/rtl/lntl_pkg.sv gold/rtl/lntl_reg_if.sv gold/rtl/lntl_event_if.sv gold/rtl/lntl_csr_log.sv gold/rtl/lntl_csr.sv gold/dv/mutants/lntl_csr_flat.sv --top lntl_csr_flat
+prep -flatten -top lntl_csr_flat
+memory_map
+opt_clean
+setundef -zero -init
+
+[gate]
+read_slang -Wno-error=range-oob gate/rtl/lntl_tab_pkg.sv gate/rtl/lntl_pkg.sv gate/rtl/lntl_reg_if.sv gate/rtl/lntl_event_if.sv gate/rtl/lntl_csr_log.sv gate/rtl/lntl_csr.sv gold/dv/mutants/lntl_csr_flat.sv --top lntl_csr_flat
+prep -flatten -top lntl_csr_flat
+memory_map
+opt_clean
+setundef -zero -init
+
+# The APB phase register and the log read flag stay inside one partition, so the
+# proof sees that an access phase always follows a setup phase.
+[match *]
+gold-nomatch u_csr.log_seen_q
+gate-nomatch u_csr.log_seen_q
+gold-nomatch u_csr.captured_q
+gate-nomatch u_csr.captured_q
+
+[collect *]
+group regs.*
+group events*
+group ev_*
+group u_csr.u_log.*
+group u_csr.log_rec*
+group u_csr.log_data*
+group u_csr.log_lost*
+group u_csr.count_*
+group u_csr.inc*
+group u_csr.strobe_mask*
+group u_csr.status*
+group u_csr.pwdata*
+group u_csr.prdata*
+group u_csr.rdata*
+group prdata*
+group *_o
+group *_i
+
+[strategy sat]
+use sat
+depth 3
+
+[strategy pdr]
+use sby
+engine abc pdr
+xprop off
+pin *

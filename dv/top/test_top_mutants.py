@@ -1,0 +1,99 @@
+import cocotb
+
+import lns8
+import lntl_model
+import stimulus
+from ram_access import word_bit
+from top_env import start_env
+
+FRAME_CYCLES = 13_000
+LOAD_CYCLES = 40_000
+WEIGHT_LINE_W2_LAST = 128 + 3 * 1028 + 772 + 17  # a row of W2 in the last layer
+
+
+async def run_frames(env, frames, first_seq):
+    seq = first_seq
+    for feat in frames:
+        env.send_frame(seq & 0xFFFF, feat)
+        seq += 1
+    await env.wait_frame_quiet()
+    return seq
+
+
+# WEIGHT STORE
+@cocotb.test()
+async def scrub_beside_stream(dut):
+    """The scrubber runs at its shortest interval while frames stream weights: every mask stays
+    bit-exact, and a single-bit error found by the stream is still written back."""
+    frames = stimulus.features("tones_a")
+    image = stimulus.weights_image("a")
+    env = await start_env(dut, bound_cycles=LOAD_CYCLES + 20 * FRAME_CYCLES)
+    await env.load(image, expect_ok=True)
+    await env.set_scrub(True, interval=1)
+    seq = await run_frames(env, frames[:4], 0x2200)
+
+    env.inject_weight(WEIGHT_LINE_W2_LAST, [word_bit(2, 9)])
+    seq = await run_frames(env, frames[4:6], seq)
+    await env.cycles(4096)
+    assert env.ram.read_weight(WEIGHT_LINE_W2_LAST) == env.board.engine.wgt_ram[WEIGHT_LINE_W2_LAST], (
+        "corrected weight line not written back while the scrubber runs"
+    )
+    env.check()
+
+
+# RESIDUAL PATH
+@cocotb.test()
+async def residual_saturation(dut):
+    """Input, attention-output and second feed-forward weights at the most negative code drive the
+    residual sums below the accumulator range, so every layer saturates them; masks bit-exact."""
+    weights = lntl_model.Weights.from_image(stimulus.weights_image("a"))
+    most_negative = lns8.encode(1, 63)
+    weights.win[:] = most_negative
+    for layer in weights.layers:
+        layer.wo[:] = most_negative
+        layer.w2[:] = most_negative
+    image = weights.to_image()
+    frames = stimulus.features("tones_a")
+    env = await start_env(dut, bound_cycles=LOAD_CYCLES + 10 * FRAME_CYCLES)
+    await env.set_scrub(False)
+    await env.load(image, expect_ok=True)
+    await run_frames(env, frames[:3], 0x2400)
+    env.check()
+
+
+# WATCHDOG
+@cocotb.test()
+async def deadline_one_cycle_short(dut):
+    """With a host flush before each frame the frame length is fixed. A DEADLINE one cycle below
+    that length expires the cycle before the handoff and aborts the frame; a DEADLINE equal to it
+    expires in the handoff cycle, where the commit wins."""
+    frames = stimulus.features("tones_a")
+    image = stimulus.weights_image("a")
+    env = await start_env(dut, bound_cycles=4 * LOAD_CYCLES + 20 * FRAME_CYCLES)
+    reset_deadline = await env.read("DEADLINE")
+    await env.load(image, expect_ok=True)
+    seq = await run_frames(env, frames[:2], 0x2800)
+
+    await env.host_flush()
+    env.send_frame(seq, frames[2], flush=True)
+    seq += 1
+    await env.wait_frame_quiet()
+    length = await env.read("LAT_LAST")
+
+    await env.host_flush()
+    await env.set_deadline(length - 1)
+    env.send_frame(seq, frames[3], flush=True, abort=True, passes=4)
+    seq += 1
+    await env.wait_frame_quiet()
+    assert env.board.history[-1][0].fallback, f"DEADLINE {length - 1} did not abort a {length}-cycle frame"
+    await env.set_deadline(reset_deadline)
+    await env.load(image, expect_ok=True)
+
+    await env.host_flush()
+    await env.set_deadline(length)
+    env.send_frame(seq, frames[4], flush=True)
+    seq += 1
+    await env.wait_frame_quiet()
+    assert not env.board.history[-1][0].fallback, f"DEADLINE {length} aborted a {length}-cycle frame"
+    await env.set_deadline(reset_deadline)
+    env.check()
