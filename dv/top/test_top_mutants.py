@@ -1,4 +1,5 @@
 import cocotb
+from cocotb.triggers import RisingEdge
 
 import lns8
 import lntl_model
@@ -18,6 +19,26 @@ async def run_frames(env, frames, first_seq):
         seq += 1
     await env.wait_frame_quiet()
     return seq
+
+
+async def stray_beats(env, count, spacing=3):
+    """Single stray R beats while no load runs; the model counts each one."""
+    dut = env.dut
+    clk = env.clock_reset.clk
+    for _ in range(count):
+        await RisingEdge(clk)
+        dut.m_axi_rvalid.value = 1
+        dut.m_axi_rdata.value = 0x0123_4567_89AB_CDEF
+        dut.m_axi_rlast.value = 1
+        dut.m_axi_rresp.value = 0
+        dut.m_axi_rid.value = 0
+        await RisingEdge(clk)
+        assert int(dut.m_axi_rready.value) == 1, "stray R beat met RREADY low"
+        dut.m_axi_rvalid.value = 0
+        dut.m_axi_rlast.value = 0
+        for _ in range(spacing):
+            await RisingEdge(clk)
+    env.board.call("stray_r", count)
 
 
 # WEIGHT STORE
@@ -96,4 +117,18 @@ async def deadline_one_cycle_short(dut):
     await env.wait_frame_quiet()
     assert not env.board.history[-1][0].fallback, f"DEADLINE {length} aborted a {length}-cycle frame"
     await env.set_deadline(reset_deadline)
+    env.check()
+
+
+# EVENT COUNTERS
+@cocotb.test()
+async def counter_past_low_bits(dut):
+    """Twenty stray R beats carry the STRAY_R counter twice out of the bits that one cycle can add
+    to; it reads 20, as the model counts."""
+    env = await start_env(dut, bound_cycles=20_000)
+    await stray_beats(env, 20)
+    env.board.settle()
+    seen, differences = await env.compare_counters(["EvStrayR"])
+    assert not differences, f"event counters differ (seen, model): {differences}"
+    assert seen["EvStrayR"] == 20, f"STRAY_R counter reads {seen['EvStrayR']} after 20 stray beats"
     env.check()
