@@ -36,5 +36,4 @@ depth 3
 [strategy pdr]
 use sby
 engine abc pdr
-xprop off
 pin *

@@ -49,7 +49,6 @@ depth 3
 [strategy pdr]
 use sby
 engine abc pdr
-xprop off
 pin tb_smax.u_smax.records_q.0
 pin tb_smax.u_smax.record_done_q
 pin tb_smax.u_smax.run_q
