@@ -88,14 +88,55 @@ assertions in every simulation.
 Mutants
 -------
 
-``dv/mutants/table.csv`` holds 30 deliberate test bugs: one-line faults on RTL
-lines drawn once with shuf across the units, 15 in control logic and 15 in the
-datapath, each with the fault picked from a fixed list of operators by
-``dv/mutants/draw.py``. They are applied to a copy of the project, never to
-the product. ``make mutants`` runs each row against its test. A mutant counts
-as killed only when its test reports a failure that is not a known issue. A
-copy that does not build, or a run that ends by wall-clock time-out, counts as
-a survivor.
+``dv/mutants/table.csv`` holds 60 deliberate test bugs. Each is a one-line
+fault on an RTL line drawn with shuf by ``dv/mutants/draw.py``, which picks the
+fault from a fixed list of operators and files the line as control or datapath
+logic. The table keeps the drawn line, its old and new text and the test that
+catches it. Rows are only ever added, and a line already in the table is never
+drawn again.
+
+- Rows 1 to 30 came from the first draw, whose random source was the seed's
+  digits repeated. That source is not random, so the draw clustered (nine of
+  its 15 datapath rows are in ``lntl_post_norm.sv``). The rows are kept as
+  drawn.
+- Rows 31 to 60 came from ``draw.py 15 15 31``, which feeds shuf a SHAKE-256
+  stream of the seed over every eligible line of the shipped files in
+  ``rtl/lntl_attn.f``. They are 15 control and 15 datapath rows in 19 files,
+  among them the KV table, player, fill and event queue, the intake, the
+  loader, the weight stream, the FIFO, the post mask and the SECDED decoder.
+  They were committed before any of them ran.
+
+A mutant is applied to a copy of the whole project under ``$(BUILD)/mutants``,
+never to the product. The runner follows the drawn line through later commits
+and otherwise finds it by its text, nearest first. The test column names a make
+target and the cocotb tests of it that reach the line. A mutant is killed only
+when such a test fails and that failure is not a known issue. ``make mutants``
+fails on a survivor that is not waived, on a copy that does not build, on a
+line that is gone, on a filter that selects no test and on a wall-clock
+time-out (20 minutes).
+
+A survivor gets a new test or an equivalence proof. The new tests are in
+``dv/top/test_top_mutants.py`` and were written from the specification, with
+expected values from the model. A proof is an eqy run named in the test column
+as ``eqy:NAME``, with ``dv/mutants/NAME.eqy`` and, where the unit has interface
+ports, a flat wrapper beside it. It compares the unmutated unit with the
+mutated one and passes only when eqy reports PASS. ``make mutants-proofs`` runs
+the proofs alone. Some rules of these proofs matter for reading them:
+
+- Both designs start from the same all-zero state and reset is a free input in
+  every cycle, so a register whose reset value differs is compared after any
+  reset.
+- Registers that differ between the two designs are left unmatched, so the
+  proof carries them to the points where the designs must agree. Such
+  partitions are proved by PDR, which is unbounded, and the rest by induction.
+- The slang front end is told to accept out-of-range selects as warnings,
+  because the simulator built and ran those mutants. Their out-of-range bits
+  are free values in the proof.
+- The K and V player proof compares the RAM read address only with its read
+  request, as the cache uses it.
+
+At most two survivors may be waived, each with its reason in
+``dv/mutants/waivers.txt``.
 
 Coverage
 --------
