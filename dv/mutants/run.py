@@ -232,6 +232,8 @@ def main():
     commits = draw_commits()
     if not commits:
         print("warning: no history of the table, so moved lines are found by their text alone")
+    # the proofs take longest, so they start first
+    rows.sort(key=lambda row: not row["test"].startswith("eqy:"))
     build = Path(args.build).resolve() / "mutants"
     start = time.monotonic()
     if args.baseline:
