@@ -141,7 +141,7 @@ the proofs alone. Some rules of these proofs matter for reading them:
 - Registers that differ between the two designs are left unmatched, so the
   proof carries them to the points where the designs must agree. Such
   partitions are proved by PDR, which is unbounded, and the rest by induction.
-- The slang front end is told to accept out-of-range selects as warnings,
+- The slang front end is told to accept out-of-range selects and indices as warnings,
   because the simulator built and ran those mutants. Their out-of-range bits
   are free values in the proof.
 - The K and V player proof compares the RAM read address only with its read

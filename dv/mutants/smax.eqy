@@ -1,12 +1,12 @@
 [gold]
-read_slang -Wno-error=range-oob -F gold/rtl/lntl_smax.f gold/dv/units/smax/tb_smax.sv --top tb_smax
+read_slang -Wno-error=range-oob -Wno-error=index-oob -F gold/rtl/lntl_smax.f gold/dv/units/smax/tb_smax.sv --top tb_smax
 prep -flatten -top tb_smax
 memory_map
 opt_clean
 setundef -zero -init
 
 [gate]
-read_slang -Wno-error=range-oob -F gate/rtl/lntl_smax.f gate/dv/units/smax/tb_smax.sv --top tb_smax
+read_slang -Wno-error=range-oob -Wno-error=index-oob -F gate/rtl/lntl_smax.f gate/dv/units/smax/tb_smax.sv --top tb_smax
 prep -flatten -top tb_smax
 memory_map
 opt_clean

@@ -1,12 +1,12 @@
 [gold]
-read_slang -Wno-error=range-oob gold/rtl/lntl_tab_pkg.sv gold/rtl/lntl_pkg.sv gold/rtl/lntl_crc32.sv gold/rtl/lntl_wmem_loader.sv --top lntl_wmem_loader
+read_slang -Wno-error=range-oob -Wno-error=index-oob gold/rtl/lntl_tab_pkg.sv gold/rtl/lntl_pkg.sv gold/rtl/lntl_crc32.sv gold/rtl/lntl_wmem_loader.sv --top lntl_wmem_loader
 prep -flatten -top lntl_wmem_loader
 memory_map
 opt_clean
 setundef -zero -init
 
 [gate]
-read_slang -Wno-error=range-oob gate/rtl/lntl_tab_pkg.sv gate/rtl/lntl_pkg.sv gate/rtl/lntl_crc32.sv gate/rtl/lntl_wmem_loader.sv --top lntl_wmem_loader
+read_slang -Wno-error=range-oob -Wno-error=index-oob gate/rtl/lntl_tab_pkg.sv gate/rtl/lntl_pkg.sv gate/rtl/lntl_crc32.sv gate/rtl/lntl_wmem_loader.sv --top lntl_wmem_loader
 prep -flatten -top lntl_wmem_loader
 memory_map
 opt_clean
