@@ -18,7 +18,6 @@ group u_norm.exp_q*
 group u_norm.neg_q*
 group u_norm.zero_q*
 group u_norm.top_*
-group u_norm.h_q*
 group u_norm.gain_*
 group u_norm.s1_*
 group u_norm.e1_*
