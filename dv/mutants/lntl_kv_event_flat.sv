@@ -5,22 +5,22 @@ module lntl_kv_event_flat
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                      push_i,
-    input  logic   [WordsPerLine-1:0] push_corrected_i,
-    input  logic   [WordsPerLine-1:0] push_uncorrectable_i,
-    input  logic                      push_extra_i,
-    input  event_e                    push_kind_i,
-    input  logic   [             1:0] push_layer_i,
-    input  logic   [ $clog2(KvPages)-1:0] push_page_i,
-    input  logic   [   PageLineW-1:0] push_line_i,
-    input  seq_t                      push_seq_i,
-    output logic   [             4:0] count_o,
+    input  logic                         push_i,
+    input  logic   [   WordsPerLine-1:0] push_corrected_i,
+    input  logic   [   WordsPerLine-1:0] push_uncorrectable_i,
+    input  logic                         push_extra_i,
+    input  event_e                       push_kind_i,
+    input  logic   [                1:0] push_layer_i,
+    input  logic   [$clog2(KvPages)-1:0] push_page_i,
+    input  logic   [      PageLineW-1:0] push_line_i,
+    input  seq_t                         push_seq_i,
+    output logic   [                4:0] count_o,
 
-    output logic [Events-1:0] inc_o,
-    output logic              log_valid_o,
-    input  logic              log_ready_i,
-    output err_rec_t          log_rec_o,
-    output logic              log_drop_o
+    output logic     [Events-1:0] inc_o,
+    output logic                  log_valid_o,
+    input  logic                  log_ready_i,
+    output err_rec_t              log_rec_o,
+    output logic                  log_drop_o
 );
 
   lntl_event_if events ();

@@ -11,25 +11,25 @@ module lntl_kv_pass_flat
     input logic rst_ni,
     input logic [1:0] drop_i,
 
-    input  logic [1:0]                                start_i,
-    input  logic [1:0][   CountW-1:0]                 closed_count_i,
-    input  logic [1:0][ClosedMax-1:0][    PageW-1:0]  closed_page_i,
-    input  logic [1:0][ClosedMax-1:0][PageSlots-1:0]  closed_mask_i,
-    input  logic [1:0]                                ping_valid_i,
-    input  logic [1:0][    PageW-1:0]                 ping_page_i,
-    input  logic [1:0][PageSlots-1:0]                 ping_mask_i,
-    input  logic [1:0][    SlotW-1:0]                 own_slot_i,
-    input  vec_t [1:0]                                own_data_i,
-    output logic [1:0]                                busy_o,
+    input  logic [1:0]                               start_i,
+    input  logic [1:0][   CountW-1:0]                closed_count_i,
+    input  logic [1:0][ClosedMax-1:0][    PageW-1:0] closed_page_i,
+    input  logic [1:0][ClosedMax-1:0][PageSlots-1:0] closed_mask_i,
+    input  logic [1:0]                               ping_valid_i,
+    input  logic [1:0][    PageW-1:0]                ping_page_i,
+    input  logic [1:0][PageSlots-1:0]                ping_mask_i,
+    input  logic [1:0][    SlotW-1:0]                own_slot_i,
+    input  vec_t [1:0]                               own_data_i,
+    output logic [1:0]                               busy_o,
 
-    input  logic [1:0]                    read_phase_i,
-    input  logic [1:0]                    event_room_i,
-    output logic [1:0]                    read_o,
-    output logic [1:0][       PageW-1:0]  read_page_o,  // zero unless read_o
-    output logic [1:0][   PageLineW-1:0]  read_line_o,  // zero unless read_o
-    input  logic [1:0][       LineW-1:0]  line_data_i,
-    input  logic [1:0][WordsPerLine-1:0]  line_corrected_i,
-    input  logic [1:0][WordsPerLine-1:0]  line_uncorrectable_i,
+    input  logic [1:0]                   read_phase_i,
+    input  logic [1:0]                   event_room_i,
+    output logic [1:0]                   read_o,
+    output logic [1:0][       PageW-1:0] read_page_o,          // zero unless read_o
+    output logic [1:0][   PageLineW-1:0] read_line_o,          // zero unless read_o
+    input  logic [1:0][       LineW-1:0] line_data_i,
+    input  logic [1:0][WordsPerLine-1:0] line_corrected_i,
+    input  logic [1:0][WordsPerLine-1:0] line_uncorrectable_i,
 
     output logic   [1:0]                   result_valid_o,
     output logic   [1:0]                   result_own_o,
