@@ -12,19 +12,22 @@ memory_map
 opt_clean
 setundef -zero -init
 
-# The APB phase register and the log read flag stay inside one partition, so the
-# proof sees that an access phase always follows a setup phase.
+# The APB phase register, the access handshake and the log read flag stay unmatched, so the
+# partitions that hold them see that an access phase always follows a setup phase.
 [match *]
 gold-nomatch u_csr.log_seen_q
 gate-nomatch u_csr.log_seen_q
 gold-nomatch u_csr.captured_q
 gate-nomatch u_csr.captured_q
+gold-nomatch u_csr.pready
+gate-nomatch u_csr.pready
+gold-nomatch u_csr.done
+gate-nomatch u_csr.done
 
 [collect *]
 group regs.*
 group events*
 group ev_*
-group u_csr.u_log.*
 group u_csr.log_rec*
 group u_csr.log_data*
 group u_csr.log_lost*
@@ -36,8 +39,6 @@ group u_csr.pwdata*
 group u_csr.prdata*
 group u_csr.rdata*
 group prdata*
-group *_o
-group *_i
 
 [strategy sat]
 use sat
@@ -46,4 +47,6 @@ depth 3
 [strategy pdr]
 use sby
 engine abc pdr
-pin *
+pin lntl_csr_flat.pready
+pin lntl_csr_flat.u_csr.capture
+pin lntl_csr_flat.u_csr.u_log.pop_i

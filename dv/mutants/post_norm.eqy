@@ -48,3 +48,4 @@ depth 3
 [strategy pdr]
 use sby
 engine abc pdr
+pin lntl_post_norm_flat.u_norm.h_q

@@ -12,8 +12,8 @@ memory_map
 opt_clean
 setundef -zero -init
 
-# The burst address and the beats left stay inside one partition, so the proof sees that
-# a burst short of both the page end and 256 beats is the last one.
+# The burst address and the beats left stay unmatched, so the partitions that hold them see
+# that a burst short of both the page end and 256 beats is the last one.
 [match *]
 gold-nomatch next_offset
 gate-nomatch next_offset
@@ -22,9 +22,6 @@ gate-nomatch next_addr
 gold-nomatch issue_left
 gate-nomatch issue_left
 
-[collect *]
-group *
-
 [strategy sat]
 use sat
 depth 3
@@ -32,4 +29,10 @@ depth 3
 [strategy pdr]
 use sby
 engine abc pdr
-pin *
+pin lntl_wmem_loader.ar_addr
+pin lntl_wmem_loader.burst_beats
+pin lntl_wmem_loader.issue
+pin lntl_wmem_loader.next_page
+pin lntl_wmem_loader.page_end
+pin lntl_wmem_loader.short_image
+pin lntl_wmem_loader.to_page
