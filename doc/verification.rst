@@ -135,15 +135,16 @@ ports, a flat wrapper beside it. It compares the unmutated unit with the
 mutated one and passes only when eqy reports PASS. ``make mutants-proofs`` runs
 the proofs alone. Some rules of these proofs matter for reading them:
 
-- Both designs start from the same all-zero state and reset is a free input in
-  every cycle, so a register whose reset value differs is compared after any
-  reset.
-- Registers that differ between the two designs are left unmatched, so the
-  proof carries them to the points where the designs must agree. Such
-  partitions are proved by PDR, which is unbounded, and the rest by induction.
-- The slang front end is told to accept out-of-range selects and indices as warnings,
-  because the simulator built and ran those mutants. Their out-of-range bits
-  are free values in the proof.
+- Registers that differ between the two designs, and the nets that carry the
+  difference, are left unmatched. The partitions that hold them are pinned to
+  PDR, which is unbounded. Both designs start there from one all-zero state,
+  and reset is a free input in every cycle, so a register whose reset value
+  differs is compared after any reset.
+- The other partitions are proved by eqy's SAT induction (three steps) or by
+  PDR, as each configuration sets.
+- The slang front end is told to accept out-of-range selects and indices as
+  warnings, because the simulator built and ran those mutants. The
+  out-of-range bits are free values in the proof.
 - The K and V player proof compares the RAM read address only with its read
   request, as the cache uses it.
 
