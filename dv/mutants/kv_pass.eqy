@@ -25,9 +25,12 @@ gold-nomatch g_pass*.read_line
 gate-nomatch g_pass*.read_line
 gold-nomatch g_pass*.u_pass.read_line_o
 gate-nomatch g_pass*.u_pass.read_line_o
+gold-nomatch g_pass*.u_pass.issue_tag
+gate-nomatch g_pass*.u_pass.issue_tag
 
 [collect *]
 group g_pass*
+group *_o
 
 [strategy sat]
 use sat
