@@ -19,6 +19,8 @@ gold-nomatch u_csr.log_seen_q
 gate-nomatch u_csr.log_seen_q
 gold-nomatch u_csr.captured_q
 gate-nomatch u_csr.captured_q
+gold-nomatch pready
+gate-nomatch pready
 gold-nomatch u_csr.pready
 gate-nomatch u_csr.pready
 gold-nomatch u_csr.done
@@ -48,5 +50,6 @@ depth 3
 use sby
 engine abc pdr
 pin lntl_csr_flat.pready
+pin lntl_csr_flat.pready_late
 pin lntl_csr_flat.u_csr.capture
 pin lntl_csr_flat.u_csr.u_log.pop_i

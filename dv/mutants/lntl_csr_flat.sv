@@ -14,7 +14,7 @@ module lntl_csr_flat
     input  logic [ 3:0] pstrb,
     input  logic [ 2:0] pprot,
     output logic [31:0] prdata,
-    output logic        pready,
+    output logic        pready_late,  // PREADY one cycle late
     output logic        pslverr,
     output logic        irq_o,
 
@@ -51,6 +51,14 @@ module lntl_csr_flat
     input  err_rec_t [3:0]             ev_log_rec_i,
     input  logic     [3:0]             ev_log_drop_i
 );
+
+  // The proof compares PREADY a cycle late, which shows every cycle of it, so that the net
+  // inside the unit does not take the port's name and stay free in the partitions.
+  logic pready;
+
+  always_ff @(posedge clk_i) begin
+    pready_late <= pready;
+  end
 
   lntl_reg_if regs ();
   lntl_event_if events[4] ();
