@@ -151,6 +151,50 @@ the proofs alone. Some rules of these proofs matter for reading them:
 At most two survivors may be waived, each with its reason in
 ``dv/mutants/waivers.txt``.
 
+Mutant results
+~~~~~~~~~~~~~~
+
+One run of ``make mutants`` on three jobs (``MUTANT_JOBS=3``), on a shared
+machine under heavy load, gave the results below. It took 2,047 s of wall time
+and 6,119 s of runs. Five proofs failed or broke in that run because of their
+configurations, which were then changed. Those five rows were run again alone
+with the configurations now committed, and their outcomes are in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Outcome
+     - Rows
+     - Mutants
+   * - killed by the test first named for it
+     - 43
+     - all others
+   * - killed by a test added or named after it survived
+     - 5
+     - 12, 26, 28, 39 (``test_top_mutants``), 52 (``test_full_window`` of the
+       KV bench)
+   * - proved equivalent by eqy
+     - 8
+     - 5, 17, 20, 21, 46, 48, 53, 58
+   * - waived
+     - 2
+     - 36, 56
+   * - proof not finished
+     - 2
+     - 44 (K and V player), 51 (loader); both are still survivors, so
+       ``make mutants`` fails
+   * - no build, line gone, removed
+     - 0
+     -
+
+The first runs of the old table also showed three faults of the runner, now
+fixed. Its copy left out the register header, so every register-test row was
+killed by an import error. Its cocotb filters matched test names as prefixes,
+so ``error_log`` also ran two other tests. Finding a moved line by its text
+alone would have put mutants 2 and 30 on the wrong one of several identical
+lines in ``lntl_csr.sv``.
+
 Coverage
 --------
 
