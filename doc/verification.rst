@@ -167,10 +167,10 @@ with the configurations now committed, and their outcomes are in the table.
    * - Outcome
      - Rows
      - Mutants
-   * - killed by the test first named for it
+   * - killed by the test in its row
      - 43
      - all others
-   * - killed by a test added or named after it survived
+   * - killed by a test written or chosen after a first run let it survive
      - 5
      - 12, 26, 28, 39 (``test_top_mutants``), 52 (``test_full_window`` of the
        KV bench)
@@ -188,9 +188,9 @@ with the configurations now committed, and their outcomes are in the table.
      - 0
      -
 
-The first runs of the old table also showed three faults of the runner, now
-fixed. Its copy left out the register header, so every register-test row was
-killed by an import error. Its cocotb filters matched test names as prefixes,
+Our first runs also showed three faults of the earlier runner, now fixed. Its
+copy left out the register header, so every register-test row was killed by a
+missing file. Its cocotb filters matched test names as prefixes,
 so ``error_log`` also ran two other tests. Finding a moved line by its text
 alone would have put mutants 2 and 30 on the wrong one of several identical
 lines in ``lntl_csr.sv``.
