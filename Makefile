@@ -16,7 +16,7 @@ SIM_TOP_BENCH := lntl_attn_tb  # clock generated in the simulator, about twice a
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
 
-.PHONY: flow-home ci formal mutants mutants-proofs lint lint-verilator lint-slang elab synth coverage test test-model test-units test-top \
+.PHONY: flow-home ci formal mutants mutants-proofs lint lint-verilator lint-slang elab synth gls coverage test test-model test-units test-top \
         $(addprefix test-unit-,$(UNIT_BENCHES)) $(addprefix test-top-,$(TOP_MODULES)) clean
 
 ci: lint test elab formal mutants
@@ -47,6 +47,12 @@ elab: flow-home $(BUILD)/elab.f
 # SYNTHESIS
 synth: flow-home
 	$(SYNTH_CMD)
+
+# GATE-LEVEL SIMULATION
+# The netlist of the last synthesis run, started from X: the reset check, then one top-level test
+# with a full window (GLS_STEP=reset or test runs one of them). Not part of CI.
+gls: flow-home
+	$(GLS_CMD)
 
 # TESTS
 test: test-model test-units test-top
@@ -84,10 +90,21 @@ coverage:
 	exit $$status
 
 # FORMAL
-formal:
+# Every task is a run of its own, so that make -j can run them side by side. A task that is not
+# proved, or a cover that is not reached, ends with a non-zero status and fails the target.
+FORMAL_KVPAGE_TASKS := passes begin drain cover
+FORMAL_TABLE_TASKS := prove cover
+FORMAL_POST_TASKS := prove cover
+FORMAL_RUNS := $(addprefix kvpage-,$(FORMAL_KVPAGE_TASKS)) $(addprefix table-,$(FORMAL_TABLE_TASKS)) \
+               $(addprefix post_mask-,$(FORMAL_POST_TASKS))
+
+.PHONY: $(addprefix formal-,$(FORMAL_RUNS))
+
+formal: $(addprefix formal-,$(FORMAL_RUNS))
+
+$(addprefix formal-,$(FORMAL_RUNS)): formal-%:
 	mkdir -p $(BUILD)/formal
-	cd dv/formal && sby -f -d $(BUILD)/formal/kvpage_prove kvpage.sby prove
-	cd dv/formal && sby -f -d $(BUILD)/formal/kvpage_cover kvpage.sby cover
+	cd dv/formal && sby -f -d $(BUILD)/formal/$* $(firstword $(subst -, ,$*)).sby $(lastword $(subst -, ,$*))
 
 # MUTANTS (deliberate test bugs, each applied to a copy)
 MUTANT_UNITS ?=
