@@ -194,12 +194,14 @@ fallback flag, offer and mask-command rules next to the order check.
 Mutants
 -------
 
-``dv/mutants/table.csv`` holds 60 deliberate test bugs. Each is a one-line
+``dv/mutants/table.csv`` holds 58 deliberate test bugs. Each is a one-line
 fault on an RTL line drawn with shuf by ``dv/mutants/draw.py``, which picks the
 fault from a fixed list of operators and files the line as control or datapath
 logic. The table keeps the drawn line, its old and new text and the test that
-catches it. Rows are only ever added, and a line already in the table is never
-drawn again.
+catches it. A new draw only adds rows, and a line already in the table is never
+drawn again. A row leaves the table only when its copy does not build or its
+line is gone. Rows 40 and 54 left it when the pipelined softmax weight and the
+pipelined LNS8 output converter rewrote their lines.
 
 - Rows 1 to 30 came from the first draw, whose random source was the seed's
   digits repeated. That source is not random, so the draw clustered (nine of
@@ -253,6 +255,8 @@ machine under heavy load, gave the results below. It took 2,047 s of wall time
 and 6,119 s of runs. Five proofs failed or broke in that run because of their
 configurations, which were then changed. Those five rows were run again alone
 with the configurations now committed, and their outcomes are in the table.
+After a later merge changed ``lntl_smax.sv``, ``lntl_lns8_log.sv``,
+``lntl_mac.sv`` and ``lntl_csr.sv``, the rows on those files were run again.
 
 .. list-table::
    :header-rows: 1
@@ -262,7 +266,7 @@ with the configurations now committed, and their outcomes are in the table.
      - Rows
      - Mutants
    * - killed by the test in its row
-     - 43
+     - 41
      - all others
    * - killed by a test written or chosen after a first run let it survive
      - 5
@@ -278,7 +282,10 @@ with the configurations now committed, and their outcomes are in the table.
      - 2
      - 44 (K and V player), 51 (loader); both are still survivors, so
        ``make mutants`` fails
-   * - no build, line gone, removed
+   * - removed, line gone
+     - 2
+     - 40, 54
+   * - no build
      - 0
      -
 
