@@ -256,7 +256,10 @@ and 6,119 s of runs. Five proofs failed or broke in that run because of their
 configurations, which were then changed. Those five rows were run again alone
 with the configurations now committed, and their outcomes are in the table.
 After a later merge changed ``lntl_smax.sv``, ``lntl_lns8_log.sv``,
-``lntl_mac.sv`` and ``lntl_csr.sv``, the rows on those files were run again.
+``lntl_mac.sv`` and ``lntl_csr.sv``, the test rows on those files and the
+register proof (21) were run again. The three softmax proofs (5, 53, 58) were
+started on the new softmax but stopped unfinished, so their results hold for
+the softmax before that merge only.
 
 .. list-table::
    :header-rows: 1
@@ -274,7 +277,8 @@ After a later merge changed ``lntl_smax.sv``, ``lntl_lns8_log.sv``,
        KV bench)
    * - proved equivalent by eqy
      - 8
-     - 5, 17, 20, 21, 46, 48, 53, 58
+     - 5, 17, 20, 21, 46, 48, 53, 58 (5, 53 and 58 on the softmax before
+       the last merge)
    * - waived
      - 2
      - 36, 56
