@@ -10,15 +10,16 @@ PYTEST := python3 -m pytest -q -p no:cacheprovider
 UNIT_BENCHES := mac smax kvpage
 TOP_MODULES := test_top test_top_accuracy test_top_errors test_top_regs test_top_review test_top_review_deadline \
                test_top_weight_errors test_top_recovery_kv_early test_top_recovery_kv_late \
-               test_top_recovery_reload test_top_recovery_deadline test_top_cover
+               test_top_recovery_reload test_top_recovery_deadline test_top_cover test_top_mutants
 # Under Verilator the top-level tests run on the block, with the clock driven from Python.
 TOP_BENCH := lntl_attn
 SIM_TOP_BENCH := lntl_attn_tb  # clock generated in the simulator, about twice as fast as from Python
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
 
-.PHONY: flow-home ci formal mutants lint lint-verilator lint-slang elab synth gls coverage coverage-runs test test-model \
-        test-units test-top $(addprefix test-unit-,$(UNIT_BENCHES)) $(addprefix test-top-,$(TOP_MODULES)) clean
+.PHONY: flow-home ci formal mutants mutants-proofs lint lint-verilator lint-slang elab synth gls coverage coverage-runs \
+        test test-model test-units test-top $(addprefix test-unit-,$(UNIT_BENCHES)) $(addprefix test-top-,$(TOP_MODULES)) \
+        clean
 
 ci: lint test elab formal mutants coverage
 
@@ -123,10 +124,14 @@ $(addprefix formal-,$(FORMAL_RUNS)): formal-%:
 
 # MUTANTS (deliberate test bugs, each applied to a copy)
 MUTANT_UNITS ?=
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= 3
 
 mutants:
-	python3 dv/mutants/run.py $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) --jobs $(MUTANT_JOBS)
+	python3 dv/mutants/run.py $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) --jobs $(MUTANT_JOBS) --build $(BUILD)
+
+# the equivalence proofs of the mutant table alone
+mutants-proofs:
+	python3 dv/mutants/run.py --proofs --jobs $(MUTANT_JOBS) --build $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

@@ -201,14 +201,111 @@ fallback flag, offer and mask-command rules next to the order check.
 Mutants
 -------
 
-``dv/mutants/table.csv`` holds 30 deliberate test bugs: one-line faults on RTL
-lines drawn once with shuf across the units, 15 in control logic and 15 in the
-datapath, each with the fault picked from a fixed list of operators by
-``dv/mutants/draw.py``. They are applied to a copy of the project, never to
-the product. ``make mutants`` runs each row against its test. A mutant counts
-as killed only when its test reports a failure that is not a known issue. A
-copy that does not build, or a run that ends by wall-clock time-out, counts as
-a survivor.
+``dv/mutants/table.csv`` holds 58 deliberate test bugs. Each is a one-line
+fault on an RTL line drawn with shuf by ``dv/mutants/draw.py``, which picks the
+fault from a fixed list of operators and files the line as control or datapath
+logic. The table keeps the drawn line, its old and new text and the test that
+catches it. A new draw only adds rows, and a line already in the table is never
+drawn again. A row leaves the table only when its copy does not build or its
+line is gone. Rows 40 and 54 left it when the pipelined softmax weight and the
+pipelined LNS8 output converter rewrote their lines.
+
+- Rows 1 to 30 came from the first draw, whose random source was the seed's
+  digits repeated. That source is not random, so the draw clustered (nine of
+  its 15 datapath rows are in ``lntl_post_norm.sv``). The rows are kept as
+  drawn.
+- Rows 31 to 60 came from ``draw.py 15 15 31``, which feeds shuf a SHAKE-256
+  stream of the seed over every eligible line of the shipped files in
+  ``rtl/lntl_attn.f``. They are 15 control and 15 datapath rows in 19 files,
+  among them the KV table, player, fill and event queue, the intake, the
+  loader, the weight stream, the FIFO, the post mask and the SECDED decoder.
+  They were committed before any of them ran.
+
+A mutant is applied to a copy of the whole project under ``$(BUILD)/mutants``,
+never to the product. The runner follows the drawn line through later commits
+and otherwise finds it by its text, nearest first. The test column names a make
+target and the cocotb tests of it that reach the line. A mutant is killed only
+when such a test fails and that failure is not a known issue. ``make mutants``
+fails on a survivor that is not waived, on a copy that does not build, on a
+line that is gone, on a filter that selects no test and on a wall-clock
+time-out (20 minutes).
+
+A survivor gets a new test or an equivalence proof. The new tests are in
+``dv/top/test_top_mutants.py`` and were written from the specification, with
+expected values from the model. A proof is an eqy run named in the test column
+as ``eqy:NAME``, with ``dv/mutants/NAME.eqy`` and, where the unit has interface
+ports, a flat wrapper beside it. It compares the unmutated unit with the
+mutated one and passes only when eqy reports PASS. ``make mutants-proofs`` runs
+the proofs alone. Some rules of these proofs matter for reading them:
+
+- Registers that differ between the two designs, and the nets that carry the
+  difference, are left unmatched. The partitions that hold them are pinned to
+  PDR, which is unbounded. Both designs start there from one all-zero state,
+  and reset is a free input in every cycle, so a register whose reset value
+  differs is compared after any reset.
+- The other partitions are proved by eqy's SAT induction (three steps) or by
+  PDR, as each configuration sets.
+- The slang front end is told to accept out-of-range selects and indices as
+  warnings, because the simulator built and ran those mutants. The
+  out-of-range bits are free values in the proof.
+- The K and V player proof compares the RAM read address only with its read
+  request, as the cache uses it.
+
+At most two survivors may be waived, each with its reason in
+``dv/mutants/waivers.txt``.
+
+Mutant results
+~~~~~~~~~~~~~~
+
+One run of ``make mutants`` on three jobs (``MUTANT_JOBS=3``), on a shared
+machine under heavy load, gave the results below. It took 2,047 s of wall time
+and 6,119 s of runs. Five proofs failed or broke in that run because of their
+configurations, which were then changed. Those five rows were run again alone
+with the configurations now committed, and their outcomes are in the table.
+After a later merge changed ``lntl_smax.sv``, ``lntl_lns8_log.sv``,
+``lntl_mac.sv`` and ``lntl_csr.sv``, the test rows on those files and the
+register proof (21) were run again. The three softmax proofs (5, 53, 58) were
+started on the new softmax but stopped unfinished, so their results hold for
+the softmax before that merge only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Outcome
+     - Rows
+     - Mutants
+   * - killed by the test in its row
+     - 41
+     - all others
+   * - killed by a test written or chosen after a first run let it survive
+     - 5
+     - 12, 26, 28, 39 (``test_top_mutants``), 52 (``test_full_window`` of the
+       KV bench)
+   * - proved equivalent by eqy
+     - 8
+     - 5, 17, 20, 21, 46, 48, 53, 58 (5, 53 and 58 on the softmax before
+       the last merge)
+   * - waived
+     - 2
+     - 36, 56
+   * - proof not finished
+     - 2
+     - 44 (K and V player), 51 (loader); both are still survivors, so
+       ``make mutants`` fails
+   * - removed, line gone
+     - 2
+     - 40, 54
+   * - no build
+     - 0
+     -
+
+Our first runs also showed three faults of the earlier runner, now fixed. Its
+copy left out the register header, so every register-test row was killed by a
+missing file. Its cocotb filters matched test names as prefixes,
+so ``error_log`` also ran two other tests. Finding a moved line by its text
+alone would have put mutants 2 and 30 on the wrong one of several identical
+lines in ``lntl_csr.sv``.
 
 Coverage
 --------
