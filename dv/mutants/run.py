@@ -6,7 +6,11 @@ time-out, a line that is gone and a filter that selects no test all fail the run
 as does a survivor that is not waived. The test column is a make target,
 optionally followed by a colon and a cocotb test filter, or eqy:NAME for a mutant
 proved equivalent by eqy with dv/mutants/NAME.eqy, which reads the unmutated
-sources from gold/ and the mutated ones from gate/ and passes only on PASS.
+sources from gold/ and the mutated ones from gate/ and passes only on PASS. A proof
+that runs past its time limit is a time-out, never a pass. A row that is neither
+killed, equivalent nor waived fails the run, unless dv/known_issues.txt lists it as
+mutant.ID with its reason: it is still run, printed as a known issue and counted
+apart.
 Usage: run.py [--units PREFIX,...] [--ids N,...] [--proofs] [--jobs N] [--build DIR]
 """
 
@@ -16,6 +20,7 @@ import io
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -28,6 +33,7 @@ TABLE = ROOT / "dv" / "mutants" / "table.csv"
 TABLE_PATH = "dv/mutants/table.csv"
 SKIP_PARTS = {".git", "build"}
 TIME_LIMIT = 1200
+PROOF_TIME_LIMIT = 900
 MAX_WAIVED = 2
 
 
@@ -160,15 +166,19 @@ def prove(target, name):
         shutil.copytree(ROOT / part, gold / part, ignore=shutil.ignore_patterns("__pycache__"))
     (target / "gate").symlink_to(target)
     config = ROOT / "dv" / "mutants" / f"{name}.eqy"
+    # The proof runs in a session of its own, so a time-out also stops the solvers it started.
     with (target / "eqy.log").open("w") as log:
+        proof = subprocess.Popen(["eqy", "-f", "-d", "proof", str(config)], cwd=target,
+                                 stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            done = subprocess.run(["eqy", "-f", "-d", "proof", str(config)], cwd=target,
-                                  stdout=log, stderr=subprocess.STDOUT, timeout=TIME_LIMIT)
+            proof.wait(timeout=PROOF_TIME_LIMIT)
         except subprocess.TimeoutExpired:
-            return "timeout"
+            os.killpg(proof.pid, signal.SIGKILL)
+            proof.wait()
+            return f"proof timeout after {PROOF_TIME_LIMIT} s"
     verdicts = [word for word in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
                 if (target / "proof" / word).exists()]
-    if done.returncode == 0 and verdicts == ["PASS"]:
+    if proof.returncode == 0 and verdicts == ["PASS"]:
         return "equivalent"
     return f"proof {'/'.join(verdicts) or 'error'}"
 
@@ -244,17 +254,23 @@ def main():
         bad = [row["id"] for row, (result, _) in zip(rows, results) if result != "survived"]
         print(f"baseline: {len(rows) - len(bad)} unmutated runs passed" + (f", failed: {bad}" if bad else ""))
         return 1 if bad else 0
+    known = known_issues()
     failures = 0
+    listed = 0
     for row, (result, _) in zip(rows, results):
         if result in ("killed", "equivalent"):
             continue
         if result == "survived" and row["id"] in waived:
             print(f"mutant {row['id']} survives and is waived: {waived[row['id']]}")
             continue
+        if f"mutant.{row['id']}" in known:
+            print(f"KNOWN ISSUE: mutant {row['id']} {result}")
+            listed += 1
+            continue
         print(f"FAIL: mutant {row['id']} {result}")
         failures += 1
     busy = sum(seconds for _, seconds in results)
-    print(f"{len(rows) - failures} passed, {failures} failed, "
+    print(f"{len(rows) - failures - listed} passed, {listed} known issues, {failures} failed, "
           f"{time.monotonic() - start:.0f} s wall, {busy:.0f} s of runs at {args.jobs} jobs")
     return 1 if failures else 0
 
