@@ -6,7 +6,10 @@ time-out, a line that is gone and a filter that selects no test all fail the run
 as does a survivor that is not waived. The test column is a make target,
 optionally followed by a colon and a cocotb test filter, or eqy:NAME for a mutant
 proved equivalent by eqy with dv/mutants/NAME.eqy, which reads the unmutated
-sources from gold/ and the mutated ones from gate/ and passes only on PASS. A proof
+sources from gold/ and the mutated ones from gate/ and passes only on PASS. A row
+sby:NAME is a miter proof by SymbiYosys with dv/mutants/NAME.sby, in which the gold
+copy of the mutated file names its module with a _gold suffix so that one miter
+holds both designs, and which passes only on PASS. A proof
 that runs past its time limit is a time-out, never a pass. A row that is neither
 killed, equivalent nor waived fails the run, unless dv/known_issues.txt lists it as
 mutant.ID with its reason: it is still run, printed as a known issue and counted
@@ -35,6 +38,7 @@ SKIP_PARTS = {".git", "build"}
 TIME_LIMIT = 1200
 PROOF_TIME_LIMIT = 900
 MAX_WAIVED = 2
+PROOFS = ("eqy:", "sby:")
 
 
 def copy_tree(target):
@@ -158,22 +162,46 @@ def waivers():
     return waived
 
 
-def prove(target, name):
-    """Runs eqy on the unmutated sources (gold) against the mutated copy (gate)."""
+def stop_session(session):
+    """Kills every process of a session, whose make and solvers run in process groups of their own."""
+    for _ in range(3):
+        for entry in Path("/proc").iterdir():
+            if not entry.name.isdigit():
+                continue
+            try:
+                fields = (entry / "stat").read_text().rpartition(")")[2].split()
+                if int(fields[3]) == session:
+                    os.kill(int(entry.name), signal.SIGKILL)
+            except (OSError, ValueError, IndexError):
+                continue
+        time.sleep(1)
+
+
+def prove(target, row):
+    """Runs eqy or sby on the unmutated sources (gold) against the mutated copy (gate)."""
+    tool, _, name = row["test"].partition(":")
     gold = target / "gold"
     gold.mkdir()
     for part in ("rtl", "dv"):
         shutil.copytree(ROOT / part, gold / part, ignore=shutil.ignore_patterns("__pycache__"))
     (target / "gate").symlink_to(target)
-    config = ROOT / "dv" / "mutants" / f"{name}.eqy"
+    if tool == "sby":
+        source = gold / row["file"]
+        module = Path(row["file"]).stem
+        text, count = re.subn(rf"^module {module}\b", f"module {module}_gold", source.read_text(),
+                              flags=re.MULTILINE)
+        if count != 1:
+            return "proof error: module not renamed"
+        source.write_text(text)
+    config = ROOT / "dv" / "mutants" / f"{name}.{tool}"
     # The proof runs in a session of its own, so a time-out also stops the solvers it started.
-    with (target / "eqy.log").open("w") as log:
-        proof = subprocess.Popen(["eqy", "-f", "-d", "proof", str(config)], cwd=target,
+    with (target / f"{tool}.log").open("w") as log:
+        proof = subprocess.Popen([tool, "-f", "-d", "proof", str(config)], cwd=target,
                                  stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
         try:
             proof.wait(timeout=PROOF_TIME_LIMIT)
         except subprocess.TimeoutExpired:
-            os.killpg(proof.pid, signal.SIGKILL)
+            stop_session(proof.pid)
             proof.wait()
             return f"proof timeout after {PROOF_TIME_LIMIT} s"
     verdicts = [word for word in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
@@ -190,8 +218,8 @@ def run_one(row, build, commit, baseline=False):
     number = int(row["line"]) if baseline else apply(target, row, commit)
     if number is None:
         result = "line gone"
-    elif row["test"].startswith("eqy:"):
-        result = prove(target, row["test"].partition(":")[2])
+    elif row["test"].startswith(PROOFS):
+        result = prove(target, row)
     else:
         make_target, _, test_filter = row["test"].partition(":")
         env = dict(os.environ)
@@ -216,7 +244,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="")
     parser.add_argument("--ids", default="")
-    parser.add_argument("--proofs", action="store_true", help="only the rows proved by eqy")
+    parser.add_argument("--proofs", action="store_true", help="only the rows proved by eqy or sby")
     parser.add_argument("--baseline", action="store_true",
                         help="run the selected rows' tests on unmutated copies; every one must pass")
     parser.add_argument("--jobs", type=int, default=2)
@@ -231,7 +259,7 @@ def main():
         ids = set(args.ids.split(","))
         rows = [r for r in rows if r["id"] in ids]
     if args.proofs:
-        rows = [r for r in rows if r["test"].startswith("eqy:")]
+        rows = [r for r in rows if r["test"].startswith(PROOFS)]
     if not rows:
         print("FAIL: no mutant selected")
         return 1
@@ -243,11 +271,11 @@ def main():
     if not commits:
         print("warning: no history of the table, so moved lines are found by their text alone")
     # the proofs take longest, so they start first
-    rows.sort(key=lambda row: not row["test"].startswith("eqy:"))
+    rows.sort(key=lambda row: not row["test"].startswith(PROOFS))
     build = Path(args.build).resolve() / "mutants"
     start = time.monotonic()
     if args.baseline:
-        rows = [r for r in rows if not r["test"].startswith("eqy:")]
+        rows = [r for r in rows if not r["test"].startswith(PROOFS)]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, build, commits.get(row["id"]), args.baseline), rows))
     if args.baseline:
