@@ -12,7 +12,17 @@ memory_map
 opt_clean
 setundef -zero -init
 
+# The running flag and the issue and advance strobes stay unmatched beside the loaded flag, so
+# each partition that reads the loaded flag also holds the flag that gates every read of it.
 [match *]
+gold-nomatch g_pass*.u_pass.active_q
+gate-nomatch g_pass*.u_pass.active_q
+gold-nomatch g_pass*.u_pass.issue
+gate-nomatch g_pass*.u_pass.issue
+gold-nomatch g_pass*.u_pass.advance
+gate-nomatch g_pass*.u_pass.advance
+gold-nomatch g_pass*.u_pass.head_done
+gate-nomatch g_pass*.u_pass.head_done
 gold-nomatch g_pass*.u_pass.loaded_q
 gate-nomatch g_pass*.u_pass.loaded_q
 gold-nomatch g_pass*.u_pass.lines
@@ -29,14 +39,37 @@ gold-nomatch g_pass*.u_pass.issue_tag
 gate-nomatch g_pass*.u_pass.issue_tag
 
 [collect *]
-group g_pass*
 group *_o
+group g_pass*.u_pass.*_i*
+group g_pass*.u_pass.push_high*
+group g_pass*.stream.*
+group g_pass*.u_pass.g_key_ok_value.*
 
 [strategy sat]
 use sat
 depth 3
 
+# The partitions that hold the loaded flag go to PDR, because the flags may differ while the
+# player is stopped and induction from an arbitrary state cannot see that.
 [strategy pdr]
 use sby
 engine abc pdr
-pin *
+pin lntl_kv_pass_flat.g_pass.0.u_pass.remaining_q
+pin lntl_kv_pass_flat.g_pass.0.u_pass.s1_tag_q.0
+pin lntl_kv_pass_flat.g_pass.0.u_pass.s1_tag_q.1
+pin lntl_kv_pass_flat.g_pass.0.u_pass.s1_tag_q.3
+pin lntl_kv_pass_flat.g_pass.0.u_pass.s1_tag_q.10
+pin lntl_kv_pass_flat.g_pass.0.u_pass.s1_tag_q.12
+pin lntl_kv_pass_flat.g_pass.0.u_pass.s1_tag_q.14
+pin lntl_kv_pass_flat.g_pass.0.u_pass.s1_tag_q.15
+pin lntl_kv_pass_flat.g_pass.0.u_pass.s1_tag_q.16
+pin lntl_kv_pass_flat.g_pass.1.u_pass.remaining_q
+pin lntl_kv_pass_flat.g_pass.1.u_pass.s1_tag_q.0
+pin lntl_kv_pass_flat.g_pass.1.u_pass.s1_tag_q.1
+pin lntl_kv_pass_flat.g_pass.1.u_pass.s1_tag_q.3
+pin lntl_kv_pass_flat.g_pass.1.u_pass.s1_tag_q.10
+pin lntl_kv_pass_flat.g_pass.1.u_pass.s1_tag_q.12
+pin lntl_kv_pass_flat.g_pass.1.u_pass.s1_tag_q.14
+pin lntl_kv_pass_flat.g_pass.1.u_pass.s1_tag_q.15
+pin lntl_kv_pass_flat.g_pass.1.u_pass.s1_tag_q.16
+pin lntl_kv_pass_flat.result_data_o
