@@ -71,7 +71,10 @@ module lntl_kvpage_chk
     input logic [       4:0]                key_fifo_count,
     input logic [       4:0]                value_fifo_count,
     input logic [       4:0]                event_count,
-    input logic [       3:0]                writeback_count
+    input logic [       3:0]                writeback_count,
+
+    // DRAIN
+    input logic retire
 );
 
   localparam int unsigned LinesPerHead = PageLines / Heads;
@@ -341,6 +344,96 @@ module lntl_kvpage_chk
       begin_accept |-> ##[1:BeginBound] table_idle)
   else $error("begin took more than %0d cycles", BeginBound);
 
+  // DRAIN BOUND
+  // An abort ends a pass in the next cycle. A begin and the frame-end work of the previous frame
+  // run to their end, and the abort can meet either one, so the bound is the longest of the three.
+  localparam int unsigned WritebackDepth = 8;
+  localparam int unsigned FrameEndBase = 10;
+  localparam int unsigned WritebackCycles = 5;
+  localparam int unsigned RetireCycles = 72;
+  localparam int unsigned ReadPages = NumLayers * WindowLen;  // closed pages and ping of every layer
+  localparam int unsigned BadPagesMax = (ReadPages < NumPages) ? ReadPages : NumPages;
+  localparam int unsigned FrameEndBound = FrameEndBase + WritebackCycles * WritebackDepth +
+      RetireCycles * BadPagesMax;
+  localparam int unsigned DrainBound = (FrameEndBound > BeginBound) ? FrameEndBound : BeginBound;
+  localparam int unsigned DrainW = $clog2(DrainBound + 2);
+  localparam int unsigned RetireW = $clog2(NumPages + 1);
+
+  logic drain_q;
+  logic [DrainW-1:0] drain_cycles_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      drain_q <= 1'b0;
+      drain_cycles_q <= '0;
+    end else if (abort) begin
+      drain_q <= 1'b1;
+      drain_cycles_q <= DrainW'(1);
+    end else if (drain_q && idle) begin
+      drain_q <= 1'b0;
+    end else if (drain_q && drain_cycles_q <= DrainW'(DrainBound)) begin
+      drain_cycles_q <= drain_cycles_q + 1'b1;
+    end
+  end
+
+  a_drain_bound :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      drain_q && !idle |-> drain_cycles_q < DrainW'(DrainBound))
+  else $error("KV cache not idle within %0d cycles of an abort", DrainBound);
+
+  // Frame-end work against its own count of write-backs and retirements.
+  logic frame_end_q;
+  logic [DrainW-1:0] frame_end_cycles_q;
+  logic [3:0] frame_end_queue_q;
+  logic [RetireW-1:0] frame_end_retired_q;
+  int unsigned frame_end_limit;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      frame_end_q <= 1'b0;
+      frame_end_cycles_q <= '0;
+      frame_end_queue_q <= '0;
+      frame_end_retired_q <= '0;
+    end else if (end_accept) begin
+      frame_end_q <= 1'b1;
+      frame_end_cycles_q <= DrainW'(1);
+      frame_end_queue_q <= writeback_count;
+      frame_end_retired_q <= '0;
+    end else if (frame_end_q) begin
+      if (idle) begin
+        frame_end_q <= 1'b0;
+      end else if (frame_end_cycles_q <= DrainW'(DrainBound)) begin
+        frame_end_cycles_q <= frame_end_cycles_q + 1'b1;
+      end
+      if (retire) begin
+        frame_end_retired_q <= frame_end_retired_q + 1'b1;
+      end
+    end
+  end
+
+  assign frame_end_limit = FrameEndBase + WritebackCycles * 32'(frame_end_queue_q) +
+      RetireCycles * 32'(frame_end_retired_q);
+
+  a_frame_end_bound :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      frame_end_q && idle |-> 32'(frame_end_cycles_q) <= frame_end_limit)
+  else $error("frame-end work took %0d cycles, more than %0d", frame_end_cycles_q, frame_end_limit);
+
+  a_frame_end_in_drain_bound :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      frame_end_q && !idle |-> frame_end_cycles_q < DrainW'(FrameEndBound))
+  else $error("frame-end work longer than %0d cycles", FrameEndBound);
+
+  a_retirements_within_reads :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      32'(frame_end_retired_q) <= BadPagesMax)
+  else $error("more retirements in one frame end than pages a frame reads");
+
+  c_abort_in_frame_end :
+  cover property (@(posedge clk_i) disable iff (!checks_on) abort && frame_end_q && !idle);
+  c_abort_in_begin :
+  cover property (@(posedge clk_i) disable iff (!checks_on) abort && !table_idle && !frame_end_q);
+
 endmodule
 
 bind lntl_kvpage lntl_kvpage_chk #(
@@ -402,5 +495,6 @@ bind lntl_kvpage lntl_kvpage_chk #(
     .key_fifo_count  (5'(u_key_pass.fifo_count_q)),
     .value_fifo_count(5'(u_value_pass.fifo_count_q)),
     .event_count     (5'(u_event.count_q)),
-    .writeback_count (4'(u_repair.queue_count_q))
+    .writeback_count (4'(u_repair.queue_count_q)),
+    .retire          (u_table.retire_o)
 );

@@ -162,10 +162,6 @@ module lntl_mac_chk
   assert property (@(posedge clk_i) disable iff (!checks_on) take |-> cmd_live_q)
   else $error("operand pair taken without a command");
 
-  a_idle_after_abort :
-  assert property (@(posedge clk_i) disable iff (!checks_on) abort |=> idle)
-  else $error("MAC not idle in the cycle after an abort");
-
   a_nothing_taken_in_abort :
   assert property (@(posedge clk_i) disable iff (!checks_on)
       abort |-> !cmd_ready && !wgt_ready && !act_ready && !key_ready)
@@ -174,6 +170,33 @@ module lntl_mac_chk
   a_idle_means_empty :
   assert property (@(posedge clk_i) disable iff (!checks_on) idle |-> !proj_valid && !score_valid)
   else $error("MAC idle with a result waiting");
+
+  // DRAIN BOUND
+  // Every stage valid, both result queues and the credit counters are cleared by the abort.
+  localparam int unsigned DrainBound = 1;
+  localparam int unsigned DrainW = $clog2(DrainBound + 2);
+
+  logic drain_q;
+  logic [DrainW-1:0] drain_cycles_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      drain_q <= 1'b0;
+      drain_cycles_q <= '0;
+    end else if (abort) begin
+      drain_q <= 1'b1;
+      drain_cycles_q <= DrainW'(1);
+    end else if (drain_q && idle) begin
+      drain_q <= 1'b0;
+    end else if (drain_q && drain_cycles_q <= DrainW'(DrainBound)) begin
+      drain_cycles_q <= drain_cycles_q + 1'b1;
+    end
+  end
+
+  a_drain_bound :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      drain_q && !idle |-> drain_cycles_q < DrainW'(DrainBound))
+  else $error("MAC not idle within %0d cycles of an abort", DrainBound);
 
 endmodule
 

@@ -42,7 +42,10 @@ module lntl_post_chk
 
     // INTERNAL
     input logic [1:0] act_count,
-    input logic [2:0] dest_count
+    input logic [2:0] dest_count,
+
+    // DRAIN
+    input logic idle
 );
 
   // SLOT MODEL
@@ -254,6 +257,51 @@ module lntl_post_chk
   c_gain_stall :
   cover property (@(posedge clk_i) disable iff (!checks_on) gain_valid && !gain_ready);
 
+  // DRAIN BOUND
+  // The operand and destination queues, the norm and residual pipelines, the own key buffer and
+  // the completion flags are cleared by the abort. The mask slots are not part of idle: the slot
+  // of the frame was reserved at dispatch, and the fallback mask is taken at once, so a stalled
+  // mask output never holds an abort.
+  localparam int unsigned DrainBound = 1;
+  localparam int unsigned DrainW = $clog2(DrainBound + 2);
+
+  logic drain_q;
+  logic [DrainW-1:0] drain_cycles_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      drain_q <= 1'b0;
+      drain_cycles_q <= '0;
+    end else if (abort) begin
+      drain_q <= 1'b1;
+      drain_cycles_q <= DrainW'(1);
+    end else if (drain_q && idle) begin
+      drain_q <= 1'b0;
+    end else if (drain_q && drain_cycles_q <= DrainW'(DrainBound)) begin
+      drain_cycles_q <= drain_cycles_q + 1'b1;
+    end
+  end
+
+  a_drain_bound :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      drain_q && !idle |-> drain_cycles_q < DrainW'(DrainBound))
+  else $error("post not idle within %0d cycles of an abort", DrainBound);
+
+  a_abort_slot_reserved :
+  assert property (@(posedge clk_i) disable iff (!checks_on) abort |-> open_q && used_q != '0)
+  else $error("abort without a reserved mask slot for the frame");
+
+  a_mask_taken_at_once :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      cmd_valid && cmd.op == PostMask |-> cmd_ready)
+  else $error("mask command held back");
+
+  c_abort_mask_stalled :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      abort && m_axis_tvalid && !m_axis_tready);
+  c_drain_both_slots :
+  cover property (@(posedge clk_i) disable iff (!checks_on) drain_q && used_q == 2'd2);
+
 endmodule
 
 bind lntl_post lntl_post_chk u_post_chk (
@@ -288,5 +336,6 @@ bind lntl_post lntl_post_chk u_post_chk (
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),
     .act_count    (act_count_q),
-    .dest_count   (dest_count_q)
+    .dest_count   (dest_count_q),
+    .idle         (ctl.idle)
 );

@@ -3,7 +3,9 @@ module lntl_seq_chk
   import lntl_pkg::*;
   import lntl_ctl_pkg::*;
 #(
-    parameter int unsigned AbortBound = 4096  // cycles from abort until every unit is idle
+    parameter int unsigned KvDrainBound = 10 + 5 * 8 + 72 * Layers * WindowPages,
+    parameter int unsigned BeginBound = Layers * (WindowPages + 3) + 2,
+    parameter int unsigned AbortBound = KvDrainBound  // cycles from abort until every unit is idle
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -223,10 +225,6 @@ module lntl_seq_chk
   assert property (@(posedge clk_i) disable iff (!checks_on) abort |-> !aborted_seen_q)
   else $error("second abort in a frame");
 
-  a_abort_bound :
-  assert property (@(posedge clk_i) disable iff (!checks_on) 32'(drain_cycles_q) < AbortBound)
-  else $error("units not idle within the abort bound");
-
   a_fallback_after_abort :
   assert property (@(posedge clk_i) disable iff (!checks_on)
       post_valid && post_cmd.op == PostMask && aborted_seen_q |-> post_cmd.fallback)
@@ -251,6 +249,44 @@ module lntl_seq_chk
   cover property (@(posedge clk_i) disable iff (!checks_on) draining && !all_idle);
   c_fallback_frame :
   cover property (@(posedge clk_i) disable iff (!checks_on) handoff && !network);
+
+  // DRAIN BOUND
+  // The abort reaches the MAC, softmax, post, the weight store and the KV cache in one cycle,
+  // and none of them waits on another to drain, so the wait is the longest unit bound (the KV
+  // cache) rather than their sum. The others drain in one cycle. The fallback path adds the
+  // late begin, when the cache had not taken it, and the mask command.
+  localparam int unsigned FallbackBound = BeginBound + 1;
+  localparam int unsigned TailBound = AbortBound + FallbackBound;
+  localparam int unsigned TailW = $clog2(TailBound + 2);
+
+  a_abort_bound :
+  assert property (@(posedge clk_i) disable iff (!checks_on) 32'(drain_cycles_q) < AbortBound)
+  else $error("units not idle within %0d cycles of the abort", AbortBound);
+
+  logic tail_q;
+  logic [TailW-1:0] tail_cycles_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tail_q <= 1'b0;
+      tail_cycles_q <= '0;
+    end else if (abort) begin
+      tail_q <= 1'b1;
+      tail_cycles_q <= TailW'(1);
+    end else if (tail_q && handoff) begin
+      tail_q <= 1'b0;
+    end else if (tail_q && tail_cycles_q <= TailW'(TailBound)) begin
+      tail_cycles_q <= tail_cycles_q + 1'b1;
+    end
+  end
+
+  a_abort_to_handoff :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      tail_q && !handoff |-> tail_cycles_q < TailW'(TailBound))
+  else $error("aborted frame not handed over within %0d cycles of the abort", TailBound);
+
+  c_long_drain :
+  cover property (@(posedge clk_i) disable iff (!checks_on) draining && 32'(drain_cycles_q) >= 32'd64);
 
 endmodule
 

@@ -200,10 +200,6 @@ module lntl_smax_chk
   else $error("softmax denominator went negative");
 
   // ABORT
-  a_idle_after_abort :
-  assert property (@(posedge clk_i) disable iff (!checks_on) abort |=> idle)
-  else $error("softmax not idle in the cycle after an abort");
-
   a_nothing_taken_in_abort :
   assert property (@(posedge clk_i) disable iff (!checks_on) abort |-> !score_ready && !value_ready)
   else $error("softmax takes a transfer in an abort cycle");
@@ -211,6 +207,34 @@ module lntl_smax_chk
   a_idle_means_empty :
   assert property (@(posedge clk_i) disable iff (!checks_on) idle |-> !ovec_valid)
   else $error("softmax idle with an output waiting");
+
+  // DRAIN BOUND
+  // The score ring, the block records, the value stages and the output queue are cleared by
+  // the abort, whatever the length of the block in flight.
+  localparam int unsigned DrainBound = 1;
+  localparam int unsigned DrainW = $clog2(DrainBound + 2);
+
+  logic drain_q;
+  logic [DrainW-1:0] drain_cycles_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      drain_q <= 1'b0;
+      drain_cycles_q <= '0;
+    end else if (abort) begin
+      drain_q <= 1'b1;
+      drain_cycles_q <= DrainW'(1);
+    end else if (drain_q && idle) begin
+      drain_q <= 1'b0;
+    end else if (drain_q && drain_cycles_q <= DrainW'(DrainBound)) begin
+      drain_cycles_q <= drain_cycles_q + 1'b1;
+    end
+  end
+
+  a_drain_bound :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      drain_q && !idle |-> drain_cycles_q < DrainW'(DrainBound))
+  else $error("softmax not idle within %0d cycles of an abort", DrainBound);
 
 endmodule
 

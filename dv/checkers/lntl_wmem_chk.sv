@@ -166,9 +166,6 @@ module lntl_wmem_chk
   assert property (@(posedge clk_i) disable iff (!checks_on)
       stream_read || wgt_valid || gain_valid |-> weights_valid);
 
-  a_idle_after_abort :
-  assert property (@(posedge clk_i) disable iff (!checks_on) abort |=> idle);
-
   // STORE ACCESS
   a_one_access :
   assert property (@(posedge clk_i) disable iff (!checks_on) $onehot0(
@@ -233,6 +230,40 @@ module lntl_wmem_chk
 
   c_abort_with_stream :
   cover property (@(posedge clk_i) disable iff (!checks_on) abort && !idle);
+
+  // DRAIN BOUND
+  // The command queue, the reads in flight and the prefetch FIFO are cleared by the abort.
+  // Write-backs and the scrubber are not part of idle and use only free bank cycles.
+  localparam int unsigned DrainBound = 1;
+  localparam int unsigned DrainW = $clog2(DrainBound + 2);
+
+  logic drain_q;
+  logic [DrainW-1:0] drain_cycles_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      drain_q <= 1'b0;
+      drain_cycles_q <= '0;
+    end else if (abort) begin
+      drain_q <= 1'b1;
+      drain_cycles_q <= DrainW'(1);
+    end else if (drain_q && idle) begin
+      drain_q <= 1'b0;
+    end else if (drain_q && drain_cycles_q <= DrainW'(DrainBound)) begin
+      drain_cycles_q <= drain_cycles_q + 1'b1;
+    end
+  end
+
+  a_drain_bound :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      drain_q && !idle |-> drain_cycles_q < DrainW'(DrainBound))
+  else $error("weight stream not idle within %0d cycles of an abort", DrainBound);
+
+  // An abort comes only in a network frame, and a load keeps the engine in bypass, so the
+  // drain never waits for AXI read data.
+  a_no_load_in_abort :
+  assert property (@(posedge clk_i) disable iff (!checks_on) abort |-> !load_busy)
+  else $error("abort while a weight load runs");
 
 endmodule
 
