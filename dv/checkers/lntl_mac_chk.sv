@@ -108,9 +108,10 @@ module lntl_mac_chk
   ))
   else $error("activation slice changed before it was taken");
 
+  // The KV cache drops its streams in the abort cycle itself, when the MAC takes nothing.
   a_key_held :
   assert property (@(posedge clk_i) disable iff (!checks_on)
-      key_valid && !key_ready && !abort |=> key_valid && $stable(
+      key_valid && !key_ready && !abort |=> abort || key_valid && $stable(
       {key_data, key_meta}
   ))
   else $error("key half-line changed before it was taken");

@@ -90,9 +90,10 @@ module lntl_smax_chk
   ))
   else $error("score changed before it was taken");
 
+  // The KV cache drops its streams in the abort cycle itself, when softmax takes nothing.
   a_value_held :
   assert property (@(posedge clk_i) disable iff (!checks_on)
-      value_valid && !value_ready && !abort |=> value_valid && $stable(
+      value_valid && !value_ready && !abort |=> abort || value_valid && $stable(
       {value_data, value_meta}
   ))
   else $error("value half-line changed before it was taken");
