@@ -8,7 +8,7 @@ MACRO_LIST := dv/sim/macros.f
 PYTEST := python3 -m pytest -q -p no:cacheprovider
 
 UNIT_BENCHES := mac smax kvpage
-TOP_MODULES := test_top test_top_accuracy test_top_errors test_top_recovery test_top_regs test_top_review test_top_review_deadline
+TOP_MODULES := test_top test_top_abort test_top_accuracy test_top_errors test_top_recovery test_top_regs test_top_review test_top_review_deadline
 TOP_BENCH := lntl_attn
 SIM_TOP_BENCH := lntl_attn_tb  # clock generated in the simulator, about twice as fast as from Python
 COVERAGE_DIR = $(BUILD)/coverage
