@@ -151,7 +151,9 @@ Abort
 An abort pulse clears the command, every stage valid, the credits, the
 queues, the score ring, the block records and the running maxima. Neither
 unit takes a transfer in the abort cycle, and both report ``idle`` in the
-cycle after the pulse. ``idle`` is low while a command is open, a beat or a
+cycle after the pulse, however long the block or dot product in flight. That
+is their bound in the abort drain table of :doc:`specification`, and each
+checker asserts it. ``idle`` is low while a command is open, a beat or a
 result is in flight, or a score waits for its value.
 
 Reset

@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had not written it
 and who read only the requirements and the plan. They worked concrete cases
 through it and reported faults they could show. A second reading of the plan
 added four cases (S1 to S4). A reading of the RTL against the specification
-added two more (D1 and D2), which changed the specification. Every row names
-the test that covers it. The
+added two more (D1 and D2), which changed the specification, and a reading of
+the abort path added D3. Every row names the test that covers it. The
 status of each test is in the known-issues list of the README.
 
 .. list-table::
@@ -164,3 +164,20 @@ status of each test is in the known-issues list of the README.
        the skip, so every dispatched frame is a cache frame with its flush
        applied.
      - ``test_top_review.flush_on_aborted_frame``
+   * - D3
+     - The drain after an abort waited for every unit to report idle, with no
+       bound in the specification or the hardware. Only the sequencer checker
+       limited it, at 4,096 cycles, and it was not stated whether a stalled
+       mask output could hold the drain. A release must have no possible hang.
+     - high
+     - Each unit's drain is bounded from its structure and stated once in the
+       specification: one cycle for the MAC, softmax, post and the weight
+       stream, and 2,354 cycles for the KV cache (eight write-backs and 32
+       retired pages in the previous frame's frame-end work). Every checker
+       asserts its bound, and the sequencer checker asserts the largest one and
+       a handoff at most 47 cycles later. The mask slot is reserved at
+       dispatch and no idle depends on the output. No RTL change was needed.
+     - ``test_top_abort`` (abort during write-backs, retirement copies, the
+       last layer's attention with the output stalled, and a weight command
+       with corrected words in every line); the drain assertions in every
+       simulation

@@ -127,6 +127,10 @@ for any length of backpressure, and a frame can be dispatched and finished
 while the previous mask still waits at the port. TVALID is gated by
 ``rst_ni``.
 
+The mask slots are left out of post's idle, and the mask command is taken in
+the cycle it is offered. An abort, its drain and the fallback mask therefore
+go ahead while the output is stalled.
+
 Watchdog and abort
 ------------------
 
@@ -152,7 +156,9 @@ frame, starts an abort:
 #. It waits until every unit reports idle and the KV cache is not busy. The
    KV cache finishes a transaction it has started, the other units drop their
    work at once, so the wait is bounded by the longest KV transaction. The
-   checker ``lntl_seq_chk`` fails a wait of 4,096 cycles or more.
+   bounds are in the abort drain table of :doc:`specification`. The units
+   drain side by side, so ``lntl_seq_chk`` fails a wait longer than the
+   largest of them, and a handoff later than that plus the fallback path.
 #. It issues the fallback mask, then a skip together with the handoff. When
    the expiry came before the KV cache accepted the begin, the begin is
    issued first, so that every dispatched frame ages the pages and applies
@@ -225,4 +231,6 @@ it, that a frame is dispatched only with a free slot and none in flight, that
 every frame has exactly one KV begin and one commit or skip, that no commit follows an abort, that the commit
 and the handoff share a cycle, that at most two slots are in use, and that
 masks leave in the order of their reservations with TLAST on the fourth
-beat.
+beat. After an abort they check the drain bounds of the specification: post
+idle in the next cycle with the frame's slot still reserved, every unit idle
+within 2,354 cycles, and the handoff within 2,401 cycles of the abort pulse.

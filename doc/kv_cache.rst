@@ -199,10 +199,10 @@ then the retirements, and only then takes the next command.
    every slot with an uncorrectable word in a valid slot loses its valid bit.
    With no free page the entry is removed and its slots leave the window.
 
-An old ping that is bad at commit is retired by the commit itself. The work
-takes at most 10 + 5 Q + 72 B cycles after the commit or skip handshake, for Q
-queued write-backs (at most 8) and B bad pages. This bound is read off the
-state machines and was not measured by a make target.
+An old ping that is bad at commit is retired by the commit itself. The bound
+on this work, with the write-backs and retirements it counts, is in the abort
+drain table of :doc:`specification`, because an abort that comes before the
+next begin waits for it.
 
 Abort and reset
 ---------------
@@ -210,9 +210,10 @@ Abort and reset
 ``abort.abort`` stops both players, empties their pipelines, FIFOs and the key
 status queue, and frees the ``kvwr`` buffer. Pong writes already issued
 complete, which is harmless because the following skip releases the pong. A
-begin, commit, skip or frame-end step in progress runs to its end.
-``abort.idle`` is high when no command, pass or frame-end work is in
-progress.
+begin, commit, skip or frame-end step in progress runs to its end, and the
+write-back queue is kept for the frame end of the skip. ``abort.idle`` is high
+when no command, pass or frame-end work is in progress, and nothing outside
+the unit can hold it low.
 
 Reset clears the tables, the pool (every page free, none retired) and all
 control state, and leaves the RAM contents alone. While ``rst_ni`` is low
@@ -229,8 +230,10 @@ with a valid slot in the line and is neither free nor retired; that every
 allocation takes the lowest free page of the pool; that pong
 writes go only to the pass layer's pong; that closed pages stay inside the
 window and the ping holds no future slot; that each store sees one access a
-cycle in its phase; the stream and log handshakes; the queue bounds; and the
-begin bound.
+cycle in its phase; the stream and log handshakes; the queue bounds; the
+begin bound; the drain bound after an abort; and that each frame end ends
+within 10 + 5 Q + 72 R cycles for the write-backs queued at its handshake and
+the retirements it made.
 
 ``dv/formal/kvpage.sby`` proves the pool property and the read and write
 property on ``lntl_kv_table`` at four pages, one layer and a window of two

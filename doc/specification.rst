@@ -320,6 +320,146 @@ Watchdog and abort
 - An uncorrectable word that the scrubber reports while a load runs is
   dropped, because the load replaces the line and ends the bypass anyway.
 
+Abort drain
+~~~~~~~~~~~
+
+The abort pulse reaches the MAC, softmax, post, the weight store and the KV
+cache in the same cycle. Each unit then reports idle within the bound below,
+counted in cycles after the pulse. No unit waits for another one to drain, so
+the sequencer waits for the longest bound rather than for the sum. Ingress and
+the register block take no abort, and the drain does not wait for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 38 10 38
+
+   * - Unit
+     - Work in flight at an abort
+     - Bound
+     - Reason
+   * - ``lntl_mac``
+     - a command, five stages, the output converter, two result queues of 16
+     - 1
+     - The abort clears every stage valid, both queues and the credits.
+   * - ``lntl_smax``
+     - a block of up to 17 scores in the ring of 34, the block records, three
+       value stages, the normalizer, the output queue of 4
+     - 1
+     - The abort clears all of them, whatever the length of the block.
+   * - ``lntl_post``
+     - two operand commands, four result destinations, the x pipeline and the
+       norm, the own key and value, the completion flags
+     - 1
+     - The abort clears all of them. The mask slots are not part of idle.
+   * - ``lntl_wmem``
+     - two weight commands, two line reads, three prefetched lines
+     - 1
+     - The abort clears the stream. Write-backs and the scrubber are not part
+       of idle and use only free bank cycles.
+   * - ``lntl_kvpage``
+     - a pass, a begin, or the frame-end work of the previous frame
+     - 2,354
+     - A pass stops in the next cycle. A begin ends within 46 cycles of its
+       handshake. The frame-end work ends within 10 + 5 Q + 72 R cycles of the
+       commit or skip handshake.
+
+The KV cache bound rests on these limits:
+
+- Q is the number of queued write-backs at the commit or skip, at most the
+  queue depth of eight. A write-back takes a pop, up to two cycles until its
+  store's read phase and two cycles of read and decode.
+- R is the number of pages retired at that frame end. A page is retired only
+  after a pass or a write-back re-read of the frame has found it bad, and a
+  frame reads at most the seven closed pages and the ping of each layer, so R
+  is at most 32. A retirement with a copy takes 72 cycles (the two-cycle
+  lookup and 64 line copies, K and V in turn, with the pipeline drain). A page
+  dropped for want of a free page takes less.
+- The cache takes no command during the drain, so the work it finishes was
+  started before the abort and only one of the three can be in progress. The
+  bound is the largest, 10 + 5 x 8 + 72 x 32 = 2,354 cycles.
+
+Nothing outside the units can hold the drain:
+
+- The frame's mask slot is reserved at dispatch, and post takes the fallback
+  mask command in the cycle it is offered. No idle depends on
+  ``m_axis_mask_tready``, so a stalled mask output never holds an abort. It
+  only holds the dispatch of the next frame.
+- An abort comes only in a network frame, and a weight load keeps the engine
+  in bypass from its start to its end. An abort therefore never meets a load,
+  and the drain never waits for AXI read data.
+- The KV event queue and the error log drop records rather than stall, so
+  APB accesses and the interrupt cannot hold the frame-end work.
+
+After the drain the sequencer issues the begin if the cache had not taken it,
+the fallback mask, and the skip together with the handoff. That takes at most
+47 cycles (a begin of at most 46 cycles and the handoff), and 4 cycles when
+the begin was taken. The abort pulse comes in cycle DEADLINE + 1 after
+dispatch, so an expired frame is handed over at most DEADLINE + 2,402 cycles
+after dispatch, and its four mask beats follow when the output is ready.
+
+An expiry from cycle 2,401 on meets no begin and no frame-end work, because
+the previous frame's work and the begin end within 2,400 cycles of dispatch.
+The frame is then handed over 5 cycles after the pulse.
+
+``make test-top-test_top_abort`` aims aborts at each kind of work and measures
+them with a probe on the sequencer and post. Drain, fallback mask and handoff
+are counted in cycles after the abort pulse, and the last column is LAT_LAST.
+Every mask matched the model and came in order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 12 12 12
+
+   * - Abort during
+     - DEADLINE
+     - Drain
+     - Fallback mask
+     - Handoff
+     - Dispatch to handoff
+   * - eight queued closed-page write-backs
+     - 20
+     - 19
+     - 21
+     - 33
+     - 54
+   * - copies of eight retired pages
+     - 200
+     - 350
+     - 352
+     - 364
+     - 565
+   * - eight write-backs and eight copies, all ahead of the begin
+     - 2
+     - 582
+     - 584
+     - 596
+     - 599
+   * - the last layer's pass, mask output stalled
+     - 7,983
+     - 1
+     - 2
+     - 5
+     - 7,989
+   * - layer 1's W1, a corrected word in every line
+     - 3,871
+     - 1
+     - 2
+     - 5
+     - 3,877
+
+The longest drain reached is 582 cycles, within the 626 that the frame-end
+bound gives for eight write-backs and eight retirements. The top level did
+not reach the 32 retirements of the bound.
+
+The worst frame time of an expired frame is DEADLINE + 2,402 cycles from
+dispatch by the bounds. Measured, an expiry late in the frame was handed over
+DEADLINE + 6 cycles after dispatch, and in the last row the last mask beat
+left DEADLINE + 12 cycles after the frame's last input beat. With the reset
+value of DEADLINE (18,000), an expired frame would therefore miss the
+18,000-cycle latency target by about 12 cycles. Network frames end within
+11,422 cycles (``make test-top-test_top``), so the watchdog does not expire in
+normal operation.
+
 Reset
 -----
 

@@ -62,6 +62,13 @@ Test plan
        sequence gaps, framing faults, host flush with frames buffered, reset in
        mid-traffic
      - ``make test-top-test_top_errors``
+   * - abort drain
+     - aborts during closed-page write-backs, during retirement copies,
+       during the last layer's attention with the mask output stalled, and
+       during a weight command whose lines all hold corrected words. Each
+       frame's mask bit-exact and in order, and each drain and handoff within
+       the bounds of the specification, measured from the abort pulse
+     - ``make test-top-test_top_abort``
    * - registers and intake
      - reset values, access types, PSLVERR, interrupts, counters, the error
        log and its collisions, performance registers, reset and the first

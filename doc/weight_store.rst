@@ -84,10 +84,13 @@ Abort
 ~~~~~
 
 ``abort.abort`` clears the command queue, the current command, the read in
-flight and the prefetch FIFO. ``abort.idle`` is high in the next cycle. A
-command handed over in the abort cycle is dropped with the rest. A load and
-the write-back engine are not affected by an abort, and ``abort.idle`` only
-reflects the stream.
+flight and the prefetch FIFO. ``abort.idle`` is high in the next cycle, even
+when every line of the command had a corrected word and the write-back queue
+is full. A command handed over in the abort cycle is dropped with the rest. A
+load and the write-back engine are not affected by an abort, and
+``abort.idle`` only reflects the stream. No abort can meet a load, because a
+load keeps the engine in bypass, so the drain never waits for the AXI read
+data. The checker asserts both.
 
 Loader
 ------
