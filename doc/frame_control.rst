@@ -233,4 +233,5 @@ and the handoff share a cycle, that at most two slots are in use, and that
 masks leave in the order of their reservations with TLAST on the fourth
 beat. After an abort they check the drain bounds of the specification: post
 idle in the next cycle with the frame's slot still reserved, every unit idle
-within 2,354 cycles, and the handoff within 2,401 cycles of the abort pulse.
+within the largest unit bound, and the handoff within that bound plus the
+fallback path.

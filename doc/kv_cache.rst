@@ -231,9 +231,9 @@ allocation takes the lowest free page of the pool; that pong
 writes go only to the pass layer's pong; that closed pages stay inside the
 window and the ping holds no future slot; that each store sees one access a
 cycle in its phase; the stream and log handshakes; the queue bounds; the
-begin bound; the drain bound after an abort; and that each frame end ends
-within 10 + 5 Q + 72 R cycles for the write-backs queued at its handshake and
-the retirements it made.
+begin bound; the drain bound after an abort; and that each frame end keeps
+to the frame-end bound of the specification for the write-backs queued at its
+handshake and the retirements it made.
 
 ``dv/formal/kvpage.sby`` proves the pool property and the read and write
 property on ``lntl_kv_table`` at four pages, one layer and a window of two
