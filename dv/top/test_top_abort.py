@@ -22,6 +22,7 @@ RETIRE_CYCLES = 72
 KV_DRAIN = FRAME_END_BASE + WRITEBACK_CYCLES * WRITEBACK_DEPTH + RETIRE_CYCLES * READ_PAGES
 DRAIN_BOUND = max(KV_DRAIN, *UNIT_DRAIN.values())
 FALLBACK_BOUND = BEGIN_BOUND + 1  # late begin, fallback mask and handoff after the drain
+LATE_HANDOFF = 5  # an expiry that meets neither a begin nor frame-end work
 
 # state encodings of the units, read through the probe
 SEQ_DRAIN = 3
@@ -220,9 +221,20 @@ def inject_ue_pages(env, entries):
     return pages
 
 
-async def frame_end_abort(env, probe, frames, seq, deadline, inject, phase, figures, name):
+def frame_end_bound(queued, retired):
+    return FRAME_END_BASE + WRITEBACK_CYCLES * queued + RETIRE_CYCLES * retired
+
+
+def check_late_abort(record):
+    assert record["drain"] <= UNIT_DRAIN["mac"] and record["handoff"] <= LATE_HANDOFF, (
+        f"a late abort took {record['drain']} cycles to drain and {record['handoff']} to the handoff"
+    )
+
+
+async def frame_end_abort(env, probe, frames, seq, deadline, inject, phase, figures, name, bound):
     """Frame F finds the injected errors; F + 1 expires `deadline` cycles after dispatch, while the
-    cache still runs F's frame-end work, and is checked to have aborted in `phase`."""
+    cache still runs F's frame-end work, and is checked to have aborted in `phase` and drained
+    within `bound`."""
     inject()
     env.send_frame(seq, frames[0])
     item_f = seq
@@ -238,6 +250,7 @@ async def frame_end_abort(env, probe, frames, seq, deadline, inject, phase, figu
     assert not env.board.history[-2][0].fallback and env.board.history[-2][0].seq == item_f & 0xFFFF
     record = probe.records[-1]
     assert phase(record["at_abort"]), f"abort did not land in the {name}: {record['at_abort']}"
+    assert record["drain"] <= bound, f"{name}: drain of {record['drain']} cycles, frame-end bound {bound}"
     figures[name] = frame_figures(env, probe, deadline, item, lat_last)
     env.log.info("%s: %s", name, figures[name])
     return seq
@@ -269,7 +282,7 @@ async def abort_in_writebacks(dut):
     seq = await frame_end_abort(
         env, probe, frames[50:52], seq, DEADLINE_IN_WRITEBACKS, writebacks,
         lambda facts: facts["repair_state"] in REPAIR_WRITEBACK and facts["writeback_queue"] > 0,
-        figures, "writebacks",
+        figures, "writebacks", frame_end_bound(WRITEBACK_DEPTH, 0),
     )
     await restore(env, image, reset_deadline)
     seq = await run_frames(env, frames[52:54], seq)
@@ -284,7 +297,7 @@ async def abort_in_writebacks(dut):
     seq = await frame_end_abort(
         env, probe, frames[54:56], seq, DEADLINE_FIRST, everything,
         lambda facts: facts["repair_state"] != 0 or facts["table_state"] != 0,
-        figures, "longest_drain",
+        figures, "longest_drain", frame_end_bound(WRITEBACK_DEPTH, 8),
     )
     await restore(env, image, reset_deadline)
     seq = await run_frames(env, frames[56:60], seq)
@@ -322,7 +335,7 @@ async def abort_in_retirement_copy(dut):
     seq = await frame_end_abort(
         env, probe, frames[34:36], seq, DEADLINE_IN_COPIES, copies,
         lambda facts: facts["repair_state"] == REPAIR_COPY,
-        figures, "retirement_copy",
+        figures, "retirement_copy", frame_end_bound(0, 8),
     )
     assert len(env.board.engine.kv.retired - retired_before) == 8, "the model did not retire eight pages"
     await restore(env, image, reset_deadline)
@@ -383,6 +396,7 @@ async def abort_last_attention_mask_stalled(dut):
     assert facts["pass_active"] and facts["pass_layer"] == 3, f"abort outside the last layer's pass: {facts}"
     assert record["stalled_at_abort"], "the mask output was not stalled at the abort"
     assert record.get("stalled_at_mask"), "the mask output was not stalled when the fallback mask was written"
+    check_late_abort(record)
     figures = {"last_attention": frame_figures(env, probe, deadline, item)}
     await restore(env, image, reset_deadline)
     seq = await run_frames(env, frames[24:27], seq)
@@ -441,6 +455,7 @@ async def abort_in_corrected_weight_command(dut):
         f"abort outside the W1 command: {facts}"
     )
     assert corrected > 0, "no corrected weight word counted before the abort"
+    check_late_abort(record)
     figures = {"corrected_weight_command": frame_figures(env, probe, deadline, item, lat_last)}
     figures["corrected_weight_command"]["corrected_words"] = corrected
     env.log.info("corrected weight command: %s", figures)
