@@ -428,12 +428,12 @@ Every mask matched the model and came in order.
      - 352
      - 364
      - 565
-   * - eight write-backs and eight copies, all ahead of the begin
+   * - eight write-backs and sixteen copies, all ahead of the begin
      - 2
-     - 582
-     - 584
-     - 596
-     - 599
+     - 1,126
+     - 1,128
+     - 1,144
+     - 1,147
    * - the last layer's pass, mask output stalled
      - 7,983
      - 1
@@ -447,9 +447,11 @@ Every mask matched the model and came in order.
      - 5
      - 3,877
 
-The longest drain reached is 582 cycles, within the 626 that the frame-end
-bound gives for eight write-backs and eight retirements. The top level did
-not reach the 32 retirements of the bound.
+The longest drain reached is 1,126 cycles, within the 1,202 that the
+frame-end bound gives for eight write-backs and sixteen retirements. Sixteen
+copies is about the most the pool allows at the top level (five closed pages
+per layer leave sixteen free pages after the commit), so the 32 retirements of
+the bound were not reached in one frame end.
 
 The worst frame time of an expired frame is DEADLINE + 2,402 cycles from
 dispatch by the bounds. Measured, an expiry late in the frame was handed over

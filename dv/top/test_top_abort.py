@@ -260,47 +260,50 @@ async def frame_end_abort(env, probe, frames, seq, deadline, inject, phase, figu
 @cocotb.test()
 async def abort_in_writebacks(dut):
     """Frame F queues eight corrected lines of closed pages; the next frame's deadline expires while
-    the cache writes them back, before it has taken the frame's begin. Then F's write-backs and, on a
-    second run, eight page copies as well, with the expiry two cycles after dispatch: the longest
-    drain the top level can reach."""
+    the cache writes them back, before it has taken the frame's begin. On a second run F also retires
+    sixteen closed pages, which the pool can just copy, and the deadline expires two cycles after
+    dispatch: about the longest drain the top level can reach."""
     frames = stimulus.features("tones_a")
     image = stimulus.weights_image("a")
-    env = await start_env(dut, bound_cycles=3 * LOAD_CYCLES + 70 * FRAME_CYCLES)
+    env = await start_env(dut, bound_cycles=3 * LOAD_CYCLES + 100 * FRAME_CYCLES)
     reset_deadline = env.regs.get("LNTL_DEADLINE_RESET")
     await env.load(image, expect_ok=True)
     probe = AbortProbe(env, snapshot=lambda: kv_phase(env))
     figures = {}
 
-    # three closed pages per layer and a ping in the fourth logical page
-    seq = await run_frames(env, frames[:50], 0x6000)
+    # five closed pages per layer and a ping in the sixth logical page, so that after a commit the
+    # pool holds sixteen free pages
+    seq = await run_frames(env, frames[:82], 0x6000)
     engine = env.board.engine
 
     def writebacks():
-        entries = [engine.kv.tables[layer].closed[2] for layer in range(4)]
+        entries = [engine.kv.tables[layer].closed[4] for layer in range(4)]
         assert inject_ce_lines(env, entries, WRITEBACK_DEPTH) == WRITEBACK_DEPTH
 
     seq = await frame_end_abort(
-        env, probe, frames[50:52], seq, DEADLINE_IN_WRITEBACKS, writebacks,
+        env, probe, frames[82:84], seq, DEADLINE_IN_WRITEBACKS, writebacks,
         lambda facts: facts["repair_state"] in REPAIR_WRITEBACK and facts["writeback_queue"] > 0,
         figures, "writebacks", frame_end_bound(WRITEBACK_DEPTH, 0),
     )
     await restore(env, image, reset_deadline)
-    seq = await run_frames(env, frames[52:54], seq)
+    seq = await run_frames(env, frames[84:86], seq)
 
     def everything():
         engine = env.board.engine
-        bad = [engine.kv.tables[layer].closed[index] for layer in range(4) for index in (0, 1)]
+        bad = [engine.kv.tables[layer].closed[index] for layer in range(4) for index in range(4)]
         inject_ue_pages(env, bad)
-        good = [engine.kv.tables[layer].closed[2] for layer in range(4)]
+        good = [engine.kv.tables[layer].closed[4] for layer in range(4)]
         assert inject_ce_lines(env, good, WRITEBACK_DEPTH) == WRITEBACK_DEPTH
 
+    retired_before = set(env.board.engine.kv.retired)
     seq = await frame_end_abort(
-        env, probe, frames[54:56], seq, DEADLINE_FIRST, everything,
+        env, probe, frames[86:88], seq, DEADLINE_FIRST, everything,
         lambda facts: facts["repair_state"] != 0 or facts["table_state"] != 0,
-        figures, "longest_drain", frame_end_bound(WRITEBACK_DEPTH, 8),
+        figures, "longest_drain", frame_end_bound(WRITEBACK_DEPTH, 16),
     )
+    assert len(env.board.engine.kv.retired - retired_before) == 16, "the model did not retire sixteen pages"
     await restore(env, image, reset_deadline)
-    seq = await run_frames(env, frames[56:60], seq)
+    seq = await run_frames(env, frames[88:92], seq)
 
     await expect_counters(env, ["EvKvCe", "EvKvUe", "EvKvRetire", "EvKvWbDrop", "EvDeadline"])
     probe.check(2)
