@@ -211,9 +211,11 @@ Abort and reset
 status queue, and frees the ``kvwr`` buffer. Pong writes already issued
 complete, which is harmless because the following skip releases the pong. A
 begin, commit, skip or frame-end step in progress runs to its end, and the
-write-back queue is kept for the frame end of the skip. ``abort.idle`` is high
-when no command, pass or frame-end work is in progress, and nothing outside
-the unit can hold it low.
+write-back queue is kept for the frame end of the skip. The page tables have no
+abort input, so a begin that is taken in the abort cycle, runs its page
+operations through the drain, or is issued after the drain applies its flush
+as in any other frame. ``abort.idle`` is high when no command, pass or
+frame-end work is in progress, and nothing outside the unit can hold it low.
 
 Reset clears the tables, the pool (every page free, none retired) and all
 control state, and leaves the RAM contents alone. While ``rst_ni`` is low
