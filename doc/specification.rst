@@ -381,7 +381,7 @@ the register block take no abort, and the drain does not wait for them.
      - a pass, a begin, or the frame-end work of the previous frame
      - 2,354
      - A pass stops in the next cycle. A begin ends within 46 cycles of its
-       handshake. The frame-end work ends within 10 + 5 Q + 72 R cycles of the
+       handshake. The frame-end work ends within 10 + 5 Q + 72 B cycles of the
        commit or skip handshake.
 
 The KV cache bound rests on these limits:
@@ -389,15 +389,19 @@ The KV cache bound rests on these limits:
 - Q is the number of queued write-backs at the commit or skip, at most the
   queue depth of eight. A write-back takes a pop, up to two cycles until its
   store's read phase and two cycles of read and decode.
-- R is the number of pages retired at that frame end. A page is retired only
-  after a pass or a write-back re-read of the frame has found it bad, and a
-  frame reads at most the seven closed pages and the ping of each layer, so R
+- B is the number of bad pages retired at that frame end, those that a
+  write-back re-read finds included. A page turns bad only when a pass or a
+  write-back re-read of the frame reads an uncorrectable word in it, and a
+  frame reads at most the seven closed pages and the ping of each layer, so B
   is at most 32. A retirement with a copy takes 72 cycles (the two-cycle
   lookup and 64 line copies, K and V in turn, with the pipeline drain). A page
   dropped for want of a free page takes less.
 - The cache takes no command during the drain, so the work it finishes was
   started before the abort and only one of the three can be in progress. The
   bound is the largest, 10 + 5 x 8 + 72 x 32 = 2,354 cycles.
+- The frame-end bound is proved at one layer and four pages
+  (``make formal-kvpage-drain``) and asserted at every frame end in
+  simulation. The limit of 32 bad pages is asserted in simulation only.
 
 Nothing outside the units can hold the drain:
 
@@ -469,9 +473,9 @@ Every mask matched the model and came in order.
      - 3,877
 
 The longest drain reached is 1,126 cycles, within the 1,202 that the
-frame-end bound gives for eight write-backs and sixteen retirements. Sixteen
+frame-end bound gives for eight write-backs and sixteen bad pages. Sixteen
 copies is about the most the pool allows at the top level (five closed pages
-per layer leave sixteen free pages after the commit), so the 32 retirements of
+per layer leave sixteen free pages after the commit), so the 32 bad pages of
 the bound were not reached in one frame end.
 
 The worst frame time of an expired frame is DEADLINE + 2,402 cycles from

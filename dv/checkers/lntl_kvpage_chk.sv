@@ -73,8 +73,21 @@ module lntl_kvpage_chk
     input logic [       4:0]                event_count,
     input logic [       3:0]                writeback_count,
 
-    // DRAIN
-    input logic retire
+    // PAGE OPERATIONS AND BAD PAGES
+    input logic [  LayerW-1:0] table_layer,
+    input logic                page_release,
+    input logic [NumPages-1:0] bad,
+    input logic [NumPages-1:0] bad_set,
+
+    // DECODED LINES OF THE PLAYERS
+    input logic [1:0]                result_valid,
+    input logic [1:0]                result_own,
+    input logic [1:0]                result_closed,
+    input logic [1:0]                result_ping,
+    input logic [1:0][    PageW-1:0] result_page,
+    input logic [1:0][PageLineW-1:0] result_line,
+    input logic [1:0][          1:0] result_slots,
+    input logic [1:0][          1:0] result_ok
 );
 
   localparam int unsigned LinesPerHead = PageLines / Heads;
@@ -344,95 +357,199 @@ module lntl_kvpage_chk
       begin_accept |-> ##[1:BeginBound] table_idle)
   else $error("begin took more than %0d cycles", BeginBound);
 
-  // DRAIN BOUND
-  // An abort ends a pass in the next cycle. A begin and the frame-end work of the previous frame
-  // run to their end, and the abort can meet either one, so the bound is the longest of the three.
-  localparam int unsigned WritebackDepth = 8;
-  localparam int unsigned FrameEndBase = 10;
-  localparam int unsigned WritebackCycles = 5;
-  localparam int unsigned RetireCycles = 72;
-  localparam int unsigned ReadPages = NumLayers * WindowLen;  // closed pages and ping of every layer
-  localparam int unsigned BadPagesMax = (ReadPages < NumPages) ? ReadPages : NumPages;
-  localparam int unsigned FrameEndBound = FrameEndBase + WritebackCycles * WritebackDepth +
-      RetireCycles * BadPagesMax;
-  localparam int unsigned DrainBound = (FrameEndBound > BeginBound) ? FrameEndBound : BeginBound;
-  localparam int unsigned DrainW = $clog2(DrainBound + 2);
-  localparam int unsigned RetireW = $clog2(NumPages + 1);
+  // BOUNDS SHARED WITH THE FORMAL HARNESS
+  // A close that keeps the ping shows as a longer closed list in the next cycle, still inside the
+  // layer's steps.
+  localparam int unsigned LayerOpsBound = WindowLen + 2;
+  localparam int unsigned DrainBase = 10;
+  localparam int unsigned DrainPerWriteback = 5;
+  localparam int unsigned DrainPerBadPage = 72;
+  localparam int unsigned AbortBound = DrainBase + DrainPerWriteback * 8 +
+      DrainPerBadPage * NumPages;
 
-  logic drain_q;
-  logic [DrainW-1:0] drain_cycles_q;
+  logic [NumLayers-1:0][CountW-1:0] count_q;
+  logic [LayerW-1:0] table_layer_q;
+  logic in_begin_q;
+  logic [7:0] layer_ops_q;
+  logic [7:0] layer_ops;
+  logic appended;
+
+  always_comb begin
+    appended = 1'b0;
+    for (int l = 0; l < NumLayers; l++) begin
+      appended = appended || closed_count[l] > count_q[l];
+    end
+  end
+
+  assign layer_ops = ((table_layer != table_layer_q) ? 8'd0 : layer_ops_q) + 8'(page_release) +
+      8'(alloc) + 8'(appended);
+
+  always_ff @(posedge clk_i) begin
+    count_q <= closed_count;
+    table_layer_q <= table_layer;
+    if (!rst_ni) begin
+      in_begin_q  <= 1'b0;
+      layer_ops_q <= '0;
+    end else if (begin_accept) begin
+      in_begin_q  <= 1'b1;
+      layer_ops_q <= '0;
+    end else if (in_begin_q && !table_idle) begin
+      layer_ops_q <= layer_ops;
+    end else begin
+      in_begin_q <= 1'b0;
+    end
+  end
+
+  logic closed_count_ok;
+
+  always_comb begin
+    closed_count_ok = 1'b1;
+    for (int l = 0; l < NumLayers; l++) begin
+      closed_count_ok = closed_count_ok && closed_count[l] <= CountW'(ClosedMax);
+    end
+  end
+
+  a_closed_count :
+  assert property (@(posedge clk_i) disable iff (!checks_on) closed_count_ok)
+  else $error("closed list longer than %0d pages", ClosedMax);
+
+  a_begin_layer_ops :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      in_begin_q && !table_idle |-> layer_ops <= 8'(LayerOpsBound))
+  else $error("a begin did more than %0d page operations in one layer", LayerOpsBound);
+
+  // The frame-end budget grows by one bad page for every page that turns bad during the work.
+  logic [15:0] drain_cycles_q;
+  logic [15:0] drain_budget_q;
+  logic [15:0] new_bad;
+
+  always_comb begin
+    new_bad = '0;
+    for (int p = 0; p < NumPages; p++) begin
+      new_bad = new_bad + 16'(bad_set[p] && !bad[p]);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      drain_q <= 1'b0;
       drain_cycles_q <= '0;
+      drain_budget_q <= '0;
+    end else if (end_accept) begin
+      drain_cycles_q <= 16'd1;
+      drain_budget_q <= 16'(DrainBase) + 16'(DrainPerWriteback) * 16'(writeback_count) +
+          16'(DrainPerBadPage) * (16'($countones(
+          bad
+      )) + new_bad);
+    end else if (drain_cycles_q != '0 && !idle) begin
+      drain_cycles_q <= drain_cycles_q + 16'd1;
+      drain_budget_q <= drain_budget_q + 16'(DrainPerBadPage) * new_bad;
+    end else begin
+      drain_cycles_q <= '0;
+    end
+  end
+
+  a_frame_end_bound :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      drain_cycles_q != '0 && !idle |-> drain_cycles_q < drain_budget_q)
+  else $error("frame-end work ran past 10 + 5 Q + 72 B cycles");
+
+  // a half-line leaves the decode stage marked valid only for a valid slot of the table
+  logic [1:0] result_tag_ok;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      logic [$clog2(LinesPerHead)-1:0] line;
+      logic found;
+      line  = result_line[s][$clog2(LinesPerHead)-1:0];
+      found = 1'b0;
+      for (int k = 0; k < ClosedMax; k++) begin
+        if (CountW'(k) < closed_count[pass_layer] &&
+            closed_page[pass_layer][k] == result_page[s] &&
+            closed_mask[pass_layer][k][2*line+:2] == result_slots[s]) begin
+          found = result_closed[s];
+        end
+      end
+      if (ping_valid[pass_layer] && ping_page[pass_layer] == result_page[s] &&
+          ping_mask[pass_layer][2*line+:2] == result_slots[s]) begin
+        found = found || result_ping[s];
+      end
+      result_tag_ok[s] = found && (result_ok[s] & ~result_slots[s]) == '0;
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_result
+    a_result_slots :
+    assert property (@(posedge clk_i) disable iff (!checks_on)
+        result_valid[s] && !result_own[s] |-> result_tag_ok[s])
+    else $error("a decoded half-line is marked valid outside the valid slots of its page");
+  end
+
+  // an abort while the tables rest drops the pass at once
+  a_abort_at_rest :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      abort && table_idle && !accept |=> idle)
+  else $error("KV cache still busy in the cycle after an abort");
+
+  logic [15:0] abort_cycles_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      abort_cycles_q <= '0;
+    end else if (abort && !idle && abort_cycles_q == '0) begin
+      abort_cycles_q <= 16'd1;
+    end else if (abort_cycles_q != '0 && !idle) begin
+      abort_cycles_q <= abort_cycles_q + 16'd1;
+    end else begin
+      abort_cycles_q <= '0;
+    end
+  end
+
+  a_abort_idle_bound :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      abort_cycles_q != '0 && !idle |-> abort_cycles_q < 16'(AbortBound))
+  else $error("KV cache not idle %0d cycles after an abort", AbortBound);
+
+  // DRAIN BOUND
+  // An abort ends a pass in the next cycle. A begin and the frame-end work of the previous frame
+  // run to their end, and the abort can meet either one, so the bound is the longer of the two.
+  // Only pages that the frame read can be bad, which gives a tighter bound than the one above.
+  localparam int unsigned ReadPages = NumLayers * WindowLen;  // closed pages and ping of every layer
+  localparam int unsigned BadPagesMax = (ReadPages < NumPages) ? ReadPages : NumPages;
+  localparam int unsigned FrameEndBound = DrainBase + DrainPerWriteback * 8 +
+      DrainPerBadPage * BadPagesMax;
+  localparam int unsigned DrainBound = (FrameEndBound > BeginBound) ? FrameEndBound : BeginBound;
+  localparam int unsigned DrainW = $clog2(DrainBound + 2);
+
+  logic unit_drain_q;
+  logic [DrainW-1:0] unit_drain_cycles_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      unit_drain_q <= 1'b0;
+      unit_drain_cycles_q <= '0;
     end else if (abort) begin
-      drain_q <= 1'b1;
-      drain_cycles_q <= DrainW'(1);
-    end else if (drain_q && idle) begin
-      drain_q <= 1'b0;
-    end else if (drain_q && drain_cycles_q <= DrainW'(DrainBound)) begin
-      drain_cycles_q <= drain_cycles_q + 1'b1;
+      unit_drain_q <= 1'b1;
+      unit_drain_cycles_q <= DrainW'(1);
+    end else if (unit_drain_q && idle) begin
+      unit_drain_q <= 1'b0;
+    end else if (unit_drain_q && unit_drain_cycles_q <= DrainW'(DrainBound)) begin
+      unit_drain_cycles_q <= unit_drain_cycles_q + 1'b1;
     end
   end
 
   a_drain_bound :
   assert property (@(posedge clk_i) disable iff (!checks_on)
-      drain_q && !idle |-> drain_cycles_q < DrainW'(DrainBound))
+      unit_drain_q && !idle |-> unit_drain_cycles_q < DrainW'(DrainBound))
   else $error("KV cache not idle within %0d cycles of an abort", DrainBound);
 
-  // Frame-end work against its own count of write-backs and retirements.
-  logic frame_end_q;
-  logic [DrainW-1:0] frame_end_cycles_q;
-  logic [3:0] frame_end_queue_q;
-  logic [RetireW-1:0] frame_end_retired_q;
-  int unsigned frame_end_limit;
+  a_bad_within_reads :
+  assert property (@(posedge clk_i) disable iff (!checks_on) $countones(bad) <= BadPagesMax)
+  else $error("more bad pages than a frame reads");
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      frame_end_q <= 1'b0;
-      frame_end_cycles_q <= '0;
-      frame_end_queue_q <= '0;
-      frame_end_retired_q <= '0;
-    end else if (end_accept) begin
-      frame_end_q <= 1'b1;
-      frame_end_cycles_q <= DrainW'(1);
-      frame_end_queue_q <= writeback_count;
-      frame_end_retired_q <= '0;
-    end else if (frame_end_q) begin
-      if (idle) begin
-        frame_end_q <= 1'b0;
-      end else if (frame_end_cycles_q <= DrainW'(DrainBound)) begin
-        frame_end_cycles_q <= frame_end_cycles_q + 1'b1;
-      end
-      if (retire) begin
-        frame_end_retired_q <= frame_end_retired_q + 1'b1;
-      end
-    end
-  end
-
-  assign frame_end_limit = FrameEndBase + WritebackCycles * 32'(frame_end_queue_q) +
-      RetireCycles * 32'(frame_end_retired_q);
-
-  a_frame_end_bound :
-  assert property (@(posedge clk_i) disable iff (!checks_on)
-      frame_end_q && idle |-> 32'(frame_end_cycles_q) <= frame_end_limit)
-  else $error("frame-end work took %0d cycles, more than %0d", frame_end_cycles_q, frame_end_limit);
-
-  a_frame_end_in_drain_bound :
-  assert property (@(posedge clk_i) disable iff (!checks_on)
-      frame_end_q && !idle |-> frame_end_cycles_q < DrainW'(FrameEndBound))
-  else $error("frame-end work longer than %0d cycles", FrameEndBound);
-
-  a_retirements_within_reads :
-  assert property (@(posedge clk_i) disable iff (!checks_on)
-      32'(frame_end_retired_q) <= BadPagesMax)
-  else $error("more retirements in one frame end than pages a frame reads");
-
-  c_abort_in_frame_end :
-  cover property (@(posedge clk_i) disable iff (!checks_on) abort && frame_end_q && !idle);
-  c_abort_in_begin :
-  cover property (@(posedge clk_i) disable iff (!checks_on) abort && !table_idle && !frame_end_q);
+  c_abort_in_table_work :
+  cover property (@(posedge clk_i) disable iff (!checks_on) abort && !table_idle);
+  c_abort_in_pass :
+  cover property (@(posedge clk_i) disable iff (!checks_on) abort && table_idle && !idle);
 
 endmodule
 
@@ -496,5 +613,16 @@ bind lntl_kvpage lntl_kvpage_chk #(
     .value_fifo_count(5'(u_value_pass.fifo_count_q)),
     .event_count     (5'(u_event.count_q)),
     .writeback_count (4'(u_repair.queue_count_q)),
-    .retire          (u_table.retire_o)
+    .table_layer     (u_table.layer_q),
+    .page_release    (u_table.release_en),
+    .bad             (bad),
+    .bad_set         (bad_set),
+    .result_valid    (result_valid),
+    .result_own      (result_own),
+    .result_closed   (result_closed),
+    .result_ping     (result_ping),
+    .result_page     (result_page),
+    .result_line     (result_line),
+    .result_slots    (result_slots),
+    .result_ok       ({u_value_pass.slot_ok, u_key_pass.slot_ok})
 );
