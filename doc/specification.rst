@@ -359,12 +359,14 @@ the register block take no abort, and the drain does not wait for them.
      - Bound
      - Reason
    * - ``lntl_mac``
-     - a command, five stages, the output converter, two result queues of 16
+     - a command, the dot-product stages, the output converter, two result
+       queues of 16
      - 1
-     - The abort clears every stage valid, both queues and the credits.
+     - The abort clears every stage valid, both queues and the credits,
+       whatever the number of stages.
    * - ``lntl_smax``
-     - a block of up to 17 scores in the ring of 34, the block records, three
-       value stages, the normalizer, the output queue of 4
+     - a block of up to 17 scores in the ring of 34, the block records, the
+       value stages and sums, the normalizer, the output queue of 4
      - 1
      - The abort clears all of them, whatever the length of the block.
    * - ``lntl_post``
