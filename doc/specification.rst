@@ -445,36 +445,36 @@ Every mask matched the model and came in order.
      - Dispatch to handoff
    * - eight queued closed-page write-backs
      - 20
-     - 19
-     - 21
-     - 33
-     - 54
+     - 18
+     - 20
+     - 32
+     - 53
    * - copies of eight retired pages
      - 200
-     - 350
-     - 352
-     - 364
-     - 565
+     - 351
+     - 353
+     - 365
+     - 566
    * - eight write-backs and sixteen copies, all ahead of the begin
      - 2
-     - 1,126
-     - 1,128
-     - 1,144
-     - 1,147
+     - 1,125
+     - 1,127
+     - 1,143
+     - 1,146
    * - the last layer's pass, mask output stalled
-     - 7,983
+     - 8,026
      - 1
      - 2
      - 5
-     - 7,989
+     - 8,032
    * - layer 1's W1, a corrected word in every line
-     - 3,871
+     - 3,895
      - 1
      - 2
      - 5
-     - 3,877
+     - 3,901
 
-The longest drain reached is 1,126 cycles, within the 1,202 that the
+The longest drain reached is 1,125 cycles, within the 1,202 that the
 frame-end bound gives for eight write-backs and sixteen bad pages. Sixteen
 copies is about the most the pool allows at the top level (five closed pages
 per layer leave sixteen free pages after the commit), so the 32 bad pages of
