@@ -486,10 +486,11 @@ The worst frame time of an expired frame is DEADLINE + 2,402 cycles from
 dispatch by the bounds. Measured, an expiry late in the frame was handed over
 DEADLINE + 6 cycles after dispatch, and in the last row the last mask beat
 left DEADLINE + 12 cycles after the frame's last input beat. With the reset
-value of DEADLINE (18,000), an expired frame would therefore miss the
-18,000-cycle latency target by about 12 cycles. Network frames end within
-11,422 cycles (``make test-top-test_top``), so the watchdog does not expire in
-normal operation.
+value of DEADLINE (17,000), which lies beyond 2,400 cycles, an expired frame's
+last mask beat therefore leaves about 17,012 cycles after its last input beat
+when the engine was idle at its arrival, inside the 18,000-cycle target.
+Network frames end within 11,422 cycles (``make test-top-test_top``), so the
+watchdog does not expire in normal operation.
 
 Reset
 -----
