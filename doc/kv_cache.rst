@@ -202,7 +202,9 @@ then the retirements, and only then takes the next command.
 An old ping that is bad at commit is retired by the commit itself. The work
 takes at most 10 + 5 Q + 72 B cycles after the commit or skip handshake, for Q
 queued write-backs (at most 8) and B bad pages. ``make formal-kvpage-drain``
-proves it at one layer (see Verification).
+proves it at one layer (see Verification). An abort that comes before the next
+begin waits for this work, so the abort drain table of :doc:`specification`
+takes its bound from here.
 
 Abort and reset
 ---------------
@@ -210,12 +212,12 @@ Abort and reset
 ``abort.abort`` stops both players, empties their pipelines, FIFOs and the key
 status queue, and frees the ``kvwr`` buffer. Pong writes already issued
 complete, which is harmless because the following skip releases the pong. A
-begin, commit, skip or frame-end step in progress runs to its end. The page
-tables have no abort input, so a begin that is taken in the abort cycle, runs
-its page operations through the drain, or is issued after the drain applies its
-flush as in any other frame.
-``abort.idle`` is high when no command, pass or frame-end work is in
-progress.
+begin, commit, skip or frame-end step in progress runs to its end, and the
+write-back queue is kept for the frame end of the skip. The page tables have no
+abort input, so a begin that is taken in the abort cycle, runs its page
+operations through the drain, or is issued after the drain applies its flush
+as in any other frame. ``abort.idle`` is high when no command, pass or
+frame-end work is in progress, and nothing outside the unit can hold it low.
 
 Reset clears the tables, the pool (every page free, none retired) and all
 control state, and leaves the RAM contents alone. While ``rst_ni`` is low
@@ -234,8 +236,9 @@ writes go only to the pass layer's pong; that closed pages stay inside the
 window and the ping holds no future slot; that each store sees one access a
 cycle in its phase; the stream and log handshakes; the queue bounds; the
 begin bound and at most ``WindowLen + 2`` page operations per layer in a
-begin; the frame-end bound; and idle within 10 + 5 x 8 + 72 ``NumPages`` cycles
-of an abort.
+begin; the frame-end bound; idle within 10 + 5 x 8 + 72 ``NumPages`` cycles
+of an abort, and within the tighter drain bound of the specification, which
+counts only the pages a frame reads, with no more bad pages than that.
 
 The proofs run at ``NumPages`` 4, ``NumLayers`` 1 and ``WindowLen`` 2. The
 line RAM is replaced by a stand-in with free read data, so every decode
