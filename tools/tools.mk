@@ -16,3 +16,6 @@ SYNTH_DIR = $(BUILD)/synth
 SYNTH_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile -f $(ROOT)/tools/synth.mk \
             DESIGN_CONFIG=$(ROOT)/syn/config.mk FLOW_HOME=$(FLOW_HOME) \
             WORK_HOME=$(SYNTH_DIR)/flow SYNTH_DIR=$(SYNTH_DIR) NUM_CORES=4 synth-gatesyn
+
+# layout and equivalence
+include $(ROOT)/tools/pnr.mk
