@@ -14,7 +14,7 @@ SIM_TOP_BENCH := lntl_attn_tb  # clock generated in the simulator, about twice a
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
 
-.PHONY: flow-home ci formal mutants lint lint-verilator lint-slang elab synth coverage test test-model test-units test-top \
+.PHONY: flow-home ci formal mutants lint lint-verilator lint-slang elab synth pnr coverage test test-model test-units test-top \
         $(addprefix test-unit-,$(UNIT_BENCHES)) $(addprefix test-top-,$(TOP_MODULES)) clean
 
 ci: lint test elab formal mutants
@@ -45,6 +45,17 @@ elab: flow-home $(BUILD)/elab.f
 # SYNTHESIS
 synth: flow-home
 	$(SYNTH_CMD)
+
+# LAYOUT
+# Synthesis, layout and the report check, then the equivalence proof of the routed netlist. The
+# proof runs even when the check fails, and the target fails if either does.
+pnr: flow-home
+	$(PNR_SYNTH_CMD)
+	$(PNR_LAYOUT_CMD)
+	status=0; \
+	python3 syn/pnr_check.py --reports $(PNR_REPORTS) --out $(PNR_DIR) || status=1; \
+	$(PNR_EQUIVALENCE_CMD) || status=1; \
+	exit $$status
 
 # TESTS
 test: test-model test-units test-top

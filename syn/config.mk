@@ -23,5 +23,12 @@ export SYNTH_HIERARCHICAL = 1
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-export CORE_UTILIZATION = 45
+# FLOORPLAN
+# The 56 RAM macros take about 88,000 um2 of the core, so the die is given
+# outright; a utilization target alone leaves the placer no room to line them up.
+export DIE_AREA = 0 0 480 400
+export CORE_AREA = 5 5 475 395
 export PLACE_DENSITY = 0.60
+
+# TIMING REPAIR
+export TNS_END_PERCENT = 100
