@@ -23,8 +23,10 @@ PNR_SYNTH_CMD = rm -rf $(PNR_STAGES) && \
                 $(PNR_FLOW) SYNTH_DIR=$(PNR_DIR)/synth NUM_CORES=4 SYNTH_GATESYN_STAGES=$(PNR_STAGES) \
                 synth-gatesyn
 
-# layout from the synthesized netlist; -o keeps the flow from synthesizing again
-PNR_LAYOUT_CMD = $(PNR_FLOW) NUM_CORES=6 POST_FINAL_REPORT_TCL=$(PNR_TOOLS_DIR)/pnr_reports.tcl \
+# layout from the synthesized netlist; -o keeps the flow from synthesizing again. The virtual
+# clock of the port delays follows the clock tree (align_virtual_clocks -follow).
+PNR_LAYOUT_CMD = $(PNR_FLOW) NUM_CORES=6 PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+                 POST_FINAL_REPORT_TCL=$(PNR_TOOLS_DIR)/pnr_reports.tcl \
                  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish
 
 PNR_EQUIVALENCE_CMD = $(PNR_FLOW) EQUIVALENCE_DIR=$(EQUIVALENCE_DIR) PNR_STAGES=$(PNR_STAGES) \
@@ -60,7 +62,7 @@ pnr-equivalence:
 	  "verilog_design2_top: '$(DESIGN_NAME)'" \
 	  "liberty_files: [$(EQUIVALENCE_LIB_LIST)]" \
 	  "mode: replace" \
-	  "golden_x: free" \
+	  "golden_x: dont_care" \
 	  "coarse_cells: true" \
 	  "clock: ['clk_i']" \
 	  "hints: ['in/stages']" \
