@@ -6,11 +6,21 @@ set output_max 500
 set output_min 50
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Port delays refer to a virtual clock of the same period. Layout aligns it with
+# the arrival of clk at the registers, so the ports are timed as against
+# neighbours on a tree like this one rather than against an ideal edge.
+create_clock -name clk_io -period $clk_period
+
+# Setup keeps 50 ps for jitter and margin. Hold compares two samples of one
+# edge, which sees no jitter, so it keeps a 20 ps margin only; with 50 ps every
+# register that holds its own value through an enable mux needed hold buffers.
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_io}]
+set_clock_uncertainty -hold 20 [get_clocks {clk clk_io}]
 
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 
-set_input_delay -max $input_max -clock clk $inputs
-set_input_delay -min $input_min -clock clk $inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay -max $input_max -clock clk_io $inputs
+set_input_delay -min $input_min -clock clk_io $inputs
+set_output_delay -max $output_max -clock clk_io [all_outputs]
+set_output_delay -min $output_min -clock clk_io [all_outputs]
