@@ -23,9 +23,9 @@ PNR_SYNTH_CMD = rm -rf $(PNR_STAGES) && \
                 $(PNR_FLOW) SYNTH_DIR=$(PNR_DIR)/synth NUM_CORES=4 SYNTH_GATESYN_STAGES=$(PNR_STAGES) \
                 synth-gatesyn
 
-# layout from the synthesized netlist; -o keeps the flow from synthesizing again. The virtual
-# clock of the port delays follows the clock tree (align_virtual_clocks -follow).
-PNR_LAYOUT_CMD = $(PNR_FLOW) NUM_CORES=6 PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+# layout from the synthesized netlist; -o keeps the flow from synthesizing again
+PNR_LAYOUT_CMD = $(PNR_FLOW) NUM_CORES=6 \
+                 POST_FLOORPLAN_TCL=$(PNR_TOOLS_DIR)/pnr_floorplan.tcl \
                  POST_FINAL_REPORT_TCL=$(PNR_TOOLS_DIR)/pnr_reports.tcl \
                  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish
 
