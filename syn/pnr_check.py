@@ -65,6 +65,22 @@ def layout_figures(path):
     return figures
 
 
+# FLOW'S FINAL REPORT
+def one_line(pattern, text, where):
+    found = re.findall(pattern, text, re.MULTILINE)
+    if len(found) != 1:
+        raise ReportError(f"{where}: expected one line matching {pattern!r}, found {len(found)}")
+    return found[0]
+
+
+def final_counts(path):
+    text = read(path)
+    counts = {}
+    for kind in ("max slew", "max fanout", "max cap", "setup", "hold"):
+        counts[kind] = int(one_line(rf"^{kind} violation count (\d+)$", text, path.name))
+    return counts
+
+
 # ROUTER DRC
 def drc_count(path):
     count = 0
@@ -86,6 +102,7 @@ def main():
     try:
         figures = layout_figures(args.reports / "signoff_layout.rpt")
         drc = drc_count(args.reports / "5_route_drc.rpt")
+        counts = final_counts(args.reports / "6_finish.rpt")
         slack = {}
         for corner in CORNERS:
             slack["setup", corner] = worst_slack(args.reports / f"signoff_setup_{corner}.rpt")
@@ -99,6 +116,9 @@ def main():
         failures.append(f"{drc} router DRC violations")
     if figures["unrouted_nets"] or not figures["routed"]:
         failures.append(f"{figures['unrouted_nets']:.0f} unrouted nets")
+    for kind, count in counts.items():
+        if count:
+            failures.append(f"{count} {kind} violations")
     for (check, corner), value in slack.items():
         if value < 0:
             failures.append(f"{check} slack {value:.1f} ps at {corner}")
@@ -112,6 +132,8 @@ def main():
         f"utilization             {figures['utilization_percent']:.1f} % of the core (cells and macros)",
         f"router DRC violations   {drc}",
         f"unrouted nets           {figures['unrouted_nets']:.0f}",
+        "slew, cap, fanout       "
+        f"{counts['max slew']}, {counts['max cap']}, {counts['max fanout']} violations",
     ]
     for corner in CORNERS:
         lines.append(f"setup slack {corner}          {slack['setup', corner]:.1f} ps")
