@@ -210,7 +210,10 @@ Abort and reset
 ``abort.abort`` stops both players, empties their pipelines, FIFOs and the key
 status queue, and frees the ``kvwr`` buffer. Pong writes already issued
 complete, which is harmless because the following skip releases the pong. A
-begin, commit, skip or frame-end step in progress runs to its end.
+begin, commit, skip or frame-end step in progress runs to its end. The page
+tables have no abort input, so a begin that is taken in the abort cycle, runs
+its page operations through the drain, or is issued after the drain applies its
+flush as in any other frame.
 ``abort.idle`` is high when no command, pass or frame-end work is in
 progress.
 
