@@ -31,4 +31,8 @@ export CORE_AREA = 5 5 475 395
 export PLACE_DENSITY = 0.60
 
 # TIMING REPAIR
+# Hold is repaired 15 ps past zero after the clock tree and after global
+# routing, because detailed routing moved RAM write-data pins up to 3.2 ps
+# back into violation at BC.
 export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN = 15
