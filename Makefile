@@ -8,18 +8,19 @@ MACRO_LIST := dv/sim/macros.f
 PYTEST := python3 -m pytest -q -p no:cacheprovider
 
 UNIT_BENCHES := mac smax kvpage
-TOP_MODULES := test_top test_top_accuracy test_top_errors test_top_regs test_top_review test_top_review_deadline \
-               test_top_weight_errors test_top_recovery_kv_early test_top_recovery_kv_late \
-               test_top_recovery_reload test_top_recovery_deadline test_top_cover test_top_mutants
+TOP_MODULES := test_top test_top_abort test_top_accuracy test_top_errors test_top_regs test_top_review \
+               test_top_review_deadline test_top_weight_errors test_top_recovery_kv_early \
+               test_top_recovery_kv_late test_top_recovery_reload test_top_recovery_deadline test_top_cover \
+               test_top_mutants
 # Under Verilator the top-level tests run on the block, with the clock driven from Python.
 TOP_BENCH := lntl_attn
 SIM_TOP_BENCH := lntl_attn_tb  # clock generated in the simulator, about twice as fast as from Python
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
 
-.PHONY: flow-home ci formal mutants mutants-proofs lint lint-verilator lint-slang elab synth gls coverage coverage-runs \
-        test test-model test-units test-top $(addprefix test-unit-,$(UNIT_BENCHES)) $(addprefix test-top-,$(TOP_MODULES)) \
-        clean
+.PHONY: flow-home ci formal mutants mutants-proofs lint lint-verilator lint-slang elab synth pnr gls coverage \
+        coverage-runs test test-model test-units test-top $(addprefix test-unit-,$(UNIT_BENCHES)) \
+        $(addprefix test-top-,$(TOP_MODULES)) clean
 
 ci: lint test elab formal mutants coverage
 
@@ -49,6 +50,17 @@ elab: flow-home $(BUILD)/elab.f
 # SYNTHESIS
 synth: flow-home
 	$(SYNTH_CMD)
+
+# LAYOUT
+# Synthesis, layout and the report check, then the equivalence proof of the routed netlist. The
+# proof runs even when the check fails, and the target fails if either does.
+pnr: flow-home
+	$(PNR_SYNTH_CMD)
+	$(PNR_LAYOUT_CMD)
+	status=0; \
+	python3 syn/pnr_check.py --reports $(PNR_REPORTS) --out $(PNR_DIR) || status=1; \
+	$(PNR_EQUIVALENCE_CMD) || status=1; \
+	exit $$status
 
 # GATE-LEVEL SIMULATION
 # The netlist of the last synthesis run, started from X: the reset check, then one top-level test

@@ -509,6 +509,48 @@ module lntl_kvpage_chk
       abort_cycles_q != '0 && !idle |-> abort_cycles_q < 16'(AbortBound))
   else $error("KV cache not idle %0d cycles after an abort", AbortBound);
 
+  // DRAIN BOUND
+  // An abort ends a pass in the next cycle. A begin and the frame-end work of the previous frame
+  // run to their end, and the abort can meet either one, so the bound is the longer of the two.
+  // Only pages that the frame read can be bad, which gives a tighter bound than the one above.
+  localparam int unsigned ReadPages = NumLayers * WindowLen;  // closed pages and ping of every layer
+  localparam int unsigned BadPagesMax = (ReadPages < NumPages) ? ReadPages : NumPages;
+  localparam int unsigned FrameEndBound = DrainBase + DrainPerWriteback * 8 +
+      DrainPerBadPage * BadPagesMax;
+  localparam int unsigned DrainBound = (FrameEndBound > BeginBound) ? FrameEndBound : BeginBound;
+  localparam int unsigned DrainW = $clog2(DrainBound + 2);
+
+  logic unit_drain_q;
+  logic [DrainW-1:0] unit_drain_cycles_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      unit_drain_q <= 1'b0;
+      unit_drain_cycles_q <= '0;
+    end else if (abort) begin
+      unit_drain_q <= 1'b1;
+      unit_drain_cycles_q <= DrainW'(1);
+    end else if (unit_drain_q && idle) begin
+      unit_drain_q <= 1'b0;
+    end else if (unit_drain_q && unit_drain_cycles_q <= DrainW'(DrainBound)) begin
+      unit_drain_cycles_q <= unit_drain_cycles_q + 1'b1;
+    end
+  end
+
+  a_drain_bound :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      unit_drain_q && !idle |-> unit_drain_cycles_q < DrainW'(DrainBound))
+  else $error("KV cache not idle within %0d cycles of an abort", DrainBound);
+
+  a_bad_within_reads :
+  assert property (@(posedge clk_i) disable iff (!checks_on) $countones(bad) <= BadPagesMax)
+  else $error("more bad pages than a frame reads");
+
+  c_abort_in_table_work :
+  cover property (@(posedge clk_i) disable iff (!checks_on) abort && !table_idle);
+  c_abort_in_pass :
+  cover property (@(posedge clk_i) disable iff (!checks_on) abort && table_idle && !idle);
+
 endmodule
 
 bind lntl_kvpage lntl_kvpage_chk #(
