@@ -294,9 +294,9 @@ After a later merge changed ``lntl_smax.sv``, ``lntl_lns8_log.sv``,
 ``lntl_mac.sv`` and ``lntl_csr.sv``, the test rows on those files and the
 register proof (21) were run again. The player and loader rows (44, 51) and
 the three softmax proofs (5, 53, 58) were then run alone with
-``run.py --ids 5,53,58,44,51`` on the current sources. The player proof passed
-in 101 s and the loader miter in 24 s. The softmax proofs were started on the
-pipelined softmax and did not finish (see the table), so they are listed as
+``run.py --ids 5,53,58,44,51`` on four jobs on the current sources. The player
+proof passed in 93 s and the loader miter in 21 s. The softmax proofs ran into
+the 15-minute proof limit on the pipelined softmax, so they are listed as
 known issues and their earlier passes hold for the softmax before that merge
 only.
 
