@@ -213,3 +213,28 @@ status of each test is in the known-issues list of the README.
        last layer's attention with the output stalled, and a weight command
        with corrected words in every line); the drain assertions in every
        simulation
+   * - D6
+     - Synthesis at the slow corner and 533 MHz met setup only by the
+       synthesis tool's layout estimate. With ideal clocks and no buffering
+       the softmax accumulate and the second stage of the LNS8 output
+       converter missed by about 55 ps.
+     - medium
+     - The output converter takes three stages (magnitude, leading one,
+       rounding). The MAC's final add is split into two 16-bit halves. The
+       softmax sums each block from zero in carry-save form and merges it into
+       the head sums over two half-width stages, with block ends at least three
+       cycles apart. Latency and lane utilization were measured again.
+     - ``make synth`` (+71.4 ps with ideal clocks); ``make pnr``;
+       ``test_smax.test_short_blocks``; ``test_top.main`` (latency 11,482
+       cycles, utilization 93.8%)
+   * - D7
+     - With the reset value of DEADLINE at 18,000 cycles, a frame that
+       expires hands over its fallback mask about 12 cycles after the
+       deadline, so its last mask beat left later than the 18,000-cycle
+       latency target.
+     - low
+     - DEADLINE resets to 17,000 cycles, which is above the longest network
+       frame by about 5,500 cycles and keeps an expired frame's last mask beat
+       near 17,012 cycles.
+     - ``test_top_abort`` (last mask beat DEADLINE + 12 cycles after the last
+       input beat); ``test_top_regs`` (reset value)

@@ -208,7 +208,7 @@ Performance counters
 The 32-bit counters wrap. Lane utilization is ``mac_busy_cycles`` over
 ``phase_cycles``.
 
-The main top-level test (``make test-top``, test ``main``) measures both
+The main top-level test (``make test-top-test_top``, test ``main``) measures both
 targets over 300 frames. Over its frames with a full window it gave:
 
 .. list-table::
@@ -219,10 +219,10 @@ targets over 300 frames. Over its frames with a full window it gave:
      - Measured
    * - last input beat to last mask beat
      - at most 18,000 cycles
-     - 11,422 cycles (worst)
+     - 11,482 cycles (worst)
    * - lane utilization over the projection and attention phases
      - at least 80%
-     - 94.3% (lowest)
+     - 93.8% (lowest)
 
 Checkers
 --------

@@ -489,7 +489,7 @@ left DEADLINE + 12 cycles after the frame's last input beat. With the reset
 value of DEADLINE (17,000), which lies beyond 2,400 cycles, an expired frame's
 last mask beat therefore leaves about 17,012 cycles after its last input beat
 when the engine was idle at its arrival, inside the 18,000-cycle target.
-Network frames end within 11,422 cycles (``make test-top-test_top``), so the
+Network frames end within 11,482 cycles (``make test-top-test_top``), so the
 watchdog does not expire in normal operation.
 
 Reset

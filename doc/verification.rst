@@ -423,3 +423,28 @@ words in a stream and deadline expiry) are covered per layer. The others
 (loads, the scrubber, stray R beats and the sequence and framing events) have
 one point each. ``dv/top/test_top_cover.py`` holds the tests that reach the
 points that no other test reaches.
+
+Sign-off
+--------
+
+The sign-off targets run outside the per-landing CI. For release 1.0 each ran
+once on the final RTL:
+
+- ``make synth``: the whole block at the slow corner and 533 MHz. Setup slack
+  was +71.4 ps with ideal clocks and no buffering and +52.0 ps by the
+  synthesis tool's layout estimate. This run used the constraints from before
+  the port delays moved to their virtual clock and hold got its own
+  uncertainty. Neither change touches the internal setup paths.
+- ``make pnr``: synthesis, then layout of the whole block with its 56 RAM
+  macros, no unit split off and no reduced size. Every net was routed with no
+  router DRC violation and no slew, capacitance or fanout violation. Setup and
+  hold slack were positive at WC and BC. The equivalence checker proved the
+  routed netlist equal to the RTL, with the RAM macros compared at their pins.
+- ``make gls``: the netlist of ``make synth`` from X in four states left reset
+  with all seven control outputs known and idle. In the simulator's compiled
+  two-state mode it then took the weight load and 120 frames, the last eight
+  with a full window, and every mask matched the model bit-exactly.
+
+Not run: the flow's KLayout DRC deck and LVS on the GDS, timing with on-chip
+variation derates or crosstalk, and a four-state gate-level run of the frame
+path. The figures are in the README.
