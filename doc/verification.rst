@@ -311,9 +311,13 @@ only.
      - 41
      - all others
    * - killed by a test written or chosen after a first run let it survive
-     - 5
-     - 12, 26, 28, 39 (``test_top_mutants``), 52 (``test_full_window`` of the
+     - 4
+     - 12, 26, 39 (``test_top_mutants``), 52 (``test_full_window`` of the
        KV bench)
+   * - survives its test on the final sources, listed as a known issue
+     - 1
+     - 28 (``test_top_mutants.deadline_one_cycle_short`` killed it in an
+       earlier run and passes on the mutant now)
    * - proved equivalent by eqy
      - 6
      - 17, 20, 21, 44, 46, 48
@@ -333,6 +337,12 @@ only.
    * - no build
      - 0
      -
+
+A last run of the whole ``make mutants`` on the final sources, on three jobs
+on the shared machine, took 2,455 s of wall time and 7,337 s of runs. It
+reported 54 rows passed, the three softmax proofs as known issues after their
+time-out, the two waivers, and mutant 28 as a survivor, which is now listed
+as a known issue too.
 
 Our first runs also showed three faults of the earlier runner, now fixed. Its
 copy left out the register header, so every register-test row was killed by a
