@@ -340,7 +340,7 @@ only.
 
 A last run of the whole ``make mutants`` on the final sources, on three jobs
 on the shared machine, took 2,455 s of wall time and 7,337 s of runs. It
-reported 54 rows passed, the three softmax proofs as known issues after their
+reported 54 rows passed (the two waived ones among them), the three softmax proofs as known issues after their
 time-out, the two waivers, and mutant 28 as a survivor, which is now listed
 as a known issue too.
 
