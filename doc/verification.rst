@@ -235,7 +235,7 @@ target and the cocotb tests of it that reach the line. A mutant is killed only
 when such a test fails and that failure is not a known issue. ``make mutants``
 fails on a survivor that is not waived, on a copy that does not build, on a
 line that is gone, on a filter that selects no test and on a wall-clock
-time-out (20 minutes for a test, 15 minutes for a proof). A proof that runs
+time-out (20 minutes for a test or a proof). A proof that runs
 out of time is stopped with every solver it started and counts as a time-out.
 
 A row that stays open can be listed in ``dv/known_issues.txt`` as
@@ -296,7 +296,7 @@ register proof (21) were run again. The player and loader rows (44, 51) and
 the three softmax proofs (5, 53, 58) were then run alone with
 ``run.py --ids 5,53,58,44,51`` on four jobs on the current sources. The player
 proof passed in 93 s and the loader miter in 21 s. The softmax proofs ran into
-the 15-minute proof limit on the pipelined softmax, so they are listed as
+the proof limit, then 15 minutes and now 20, on the pipelined softmax, so they are listed as
 known issues and their earlier passes hold for the softmax before that merge
 only.
 

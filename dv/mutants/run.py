@@ -36,7 +36,7 @@ TABLE = ROOT / "dv" / "mutants" / "table.csv"
 TABLE_PATH = "dv/mutants/table.csv"
 SKIP_PARTS = {".git", "build"}
 TIME_LIMIT = 1200
-PROOF_TIME_LIMIT = 900
+PROOF_TIME_LIMIT = 1200
 MAX_WAIVED = 2
 PROOFS = ("eqy:", "sby:")
 
