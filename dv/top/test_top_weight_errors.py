@@ -234,6 +234,52 @@ async def stream_ue_reported_once(dut):
 
 
 # WRITE-BACK QUEUE FULL
+async def overflow_frame(env, frame, seq, setting):
+    """Corrected words in WB_LINES consecutive W_in lines, streamed by one frame; checks that the
+    queue overflowed and that counters and records follow the model. Returns the next sequence
+    number, the lines, their clean contents and LOG_LOST."""
+    lines = list(range(WB_FIRST_LINE, WB_FIRST_LINE + WB_LINES))
+    clean = {line: env.board.engine.wgt_ram[line] for line in lines}
+    for index, line in enumerate(lines):
+        env.inject_weight(line, single(index % 4))
+    raw = {line: env.board.engine.wgt_ram[line] for line in lines}
+    seq = await run_frames(env, [frame], seq)
+
+    rams = {line: env.ram.read_weight(line) for line in lines}
+    dropped = [line for line in lines if rams[line] != clean[line]]
+    wrong = [line for line in dropped if rams[line] != raw[line]]
+    env.board.call("drop_write_backs", dropped)
+    env.board.settle()
+    records = await env.drain_log()
+    lost = await env.read("LOG_LOST")
+    expected = model_records(env)
+    seen, differences = await env.compare_counters()
+    env.log.info("%d corrected lines %s: %d written back, dropped %s, %d records kept (%s), %d lost",
+                 len(lines), setting, len(lines) - len(dropped), dropped, len(records),
+                 [(record["kind"], record["where"]) for record in records], lost)
+    assert not wrong, f"lines {wrong} hold neither the clean nor the injected contents"
+    assert dropped, "no write-back was dropped, so the queue never overflowed"
+    assert not differences, f"event counters differ (seen, model): {differences}"
+    unexpected = collections.Counter(map(repr, records)) - collections.Counter(map(repr, expected))
+    assert not unexpected, f"records the model does not predict: {list(unexpected)}"
+    assert len(records) + lost == len(expected), f"{len(records)} records and {lost} lost, model {len(expected)}"
+    return seq, lines, clean, lost
+
+
+async def check_scrub_pass(env, lines, clean, lost, logged):
+    """After a scrub pass: every line clean, the image equal to the model, the scrubber's records."""
+    env.board.call("scrub")
+    env.board.settle()
+    unclean = [line for line in lines if env.ram.read_weight(line) != clean[line]]
+    assert not unclean, f"lines {unclean} not rewritten clean by the next scrub pass"
+    differ = [line for line in range(IMAGE_LINES) if env.ram.read_weight(line) != env.board.engine.wgt_ram[line]]
+    assert not differ, f"{len(differ)} image lines differ from the model after the pass, first {differ[0]}"
+    records = await env.drain_log()
+    assert records == model_records(env, logged), f"scrubber records: {records}"
+    assert await env.read("LOG_LOST") == lost
+    await expect_counters(env)
+
+
 @cocotb.test()
 async def write_back_queue_full(dut):
     """Corrected words in ten consecutive W_in lines overflow the write-back queue; every dropped line
@@ -246,46 +292,13 @@ async def write_back_queue_full(dut):
     await clear_errors(env)
 
     # the scrubber stays off until the frame has ended, so that only the stream corrects the lines
-    lines = list(range(WB_FIRST_LINE, WB_FIRST_LINE + WB_LINES))
-    clean = {line: env.board.engine.wgt_ram[line] for line in lines}
-    for index, line in enumerate(lines):
-        env.inject_weight(line, single(index % 4))
-    raw = {line: env.board.engine.wgt_ram[line] for line in lines}
-    seq = await run_frames(env, frames[2:3], seq)
-
-    rams = {line: env.ram.read_weight(line) for line in lines}
-    dropped = [line for line in lines if rams[line] != clean[line]]
-    wrong = [line for line in dropped if rams[line] != raw[line]]
-    env.board.call("drop_write_backs", dropped)
-    env.board.settle()
-    records = await env.drain_log()
-    lost = await env.read("LOG_LOST")
-    expected = model_records(env)
-    seen, differences = await env.compare_counters()
-    env.log.info("%d corrected lines in one command: %d written back, dropped %s, %d records kept (%s), %d lost",
-                 len(lines), len(lines) - len(dropped), dropped, len(records),
-                 [(record["kind"], record["where"]) for record in records], lost)
-    assert not wrong, f"lines {wrong} hold neither the clean nor the injected contents"
-    assert dropped, "no write-back was dropped, so the queue never overflowed"
-    assert not differences, f"event counters differ (seen, model): {differences}"
-    unexpected = collections.Counter(map(repr, records)) - collections.Counter(map(repr, expected))
-    assert not unexpected, f"records the model does not predict: {list(unexpected)}"
-    assert len(records) + lost == len(expected), f"{len(records)} records and {lost} lost, model {len(expected)}"
+    seq, lines, clean, lost = await overflow_frame(env, frames[2], seq, "in one command")
 
     # the next pass, from line 0 where the load left the scrubber
     logged = len(env.board.engine.log)
     await env.set_scrub(True, interval=SCRUB_INTERVAL)
     await env.cycles(PASS_CYCLES)
-    env.board.call("scrub")
-    env.board.settle()
-    unclean = [line for line in lines if env.ram.read_weight(line) != clean[line]]
-    assert not unclean, f"lines {unclean} not rewritten clean by the next scrub pass"
-    differ = [line for line in range(IMAGE_LINES) if env.ram.read_weight(line) != env.board.engine.wgt_ram[line]]
-    assert not differ, f"{len(differ)} image lines differ from the model after the pass, first {differ[0]}"
-    records = await env.drain_log()
-    assert records == model_records(env, logged), f"scrubber records: {records}"
-    assert await env.read("LOG_LOST") == lost
-    await expect_counters(env)
+    await check_scrub_pass(env, lines, clean, lost, logged)
 
     seq = await run_frames(env, frames[3:6], seq)
     await expect_counters(env)
@@ -306,45 +319,12 @@ async def write_back_queue_full_while_scrubbing(dut):
     # the load left the scrubber at line 0
     await env.set_scrub(True, interval=SCRUB_INTERVAL)
     await env.clock_reset.wait(SCRUB_LEAD)
-    lines = list(range(WB_FIRST_LINE, WB_FIRST_LINE + WB_LINES))
-    clean = {line: env.board.engine.wgt_ram[line] for line in lines}
-    for index, line in enumerate(lines):
-        env.inject_weight(line, single(index % 4))
-    raw = {line: env.board.engine.wgt_ram[line] for line in lines}
-    seq = await run_frames(env, frames[2:3], seq)
-
-    rams = {line: env.ram.read_weight(line) for line in lines}
-    dropped = [line for line in lines if rams[line] != clean[line]]
-    wrong = [line for line in dropped if rams[line] != raw[line]]
-    env.board.call("drop_write_backs", dropped)
-    env.board.settle()
-    records = await env.drain_log()
-    lost = await env.read("LOG_LOST")
-    expected = model_records(env)
-    seen, differences = await env.compare_counters()
-    env.log.info("%d corrected lines with the scrubber running: %d written back, dropped %s, %d records kept (%s), "
-                 "%d lost", len(lines), len(lines) - len(dropped), dropped, len(records),
-                 [(record["kind"], record["where"]) for record in records], lost)
-    assert not wrong, f"lines {wrong} hold neither the clean nor the injected contents"
-    assert dropped, "no write-back was dropped, so the queue never overflowed"
-    assert not differences, f"event counters differ (seen, model): {differences}"
-    unexpected = collections.Counter(map(repr, records)) - collections.Counter(map(repr, expected))
-    assert not unexpected, f"records the model does not predict: {list(unexpected)}"
-    assert len(records) + lost == len(expected), f"{len(records)} records and {lost} lost, model {len(expected)}"
+    seq, lines, clean, lost = await overflow_frame(env, frames[2], seq, "with the scrubber running")
 
     # one pass of time from here takes the scrubber past its wrap and over the dropped lines
     logged = len(env.board.engine.log)
     await env.clock_reset.wait(PASS_CYCLES)
-    env.board.call("scrub")
-    env.board.settle()
-    unclean = [line for line in lines if env.ram.read_weight(line) != clean[line]]
-    assert not unclean, f"lines {unclean} not rewritten clean by the next scrub pass"
-    differ = [line for line in range(IMAGE_LINES) if env.ram.read_weight(line) != env.board.engine.wgt_ram[line]]
-    assert not differ, f"{len(differ)} image lines differ from the model after the pass, first {differ[0]}"
-    records = await env.drain_log()
-    assert records == model_records(env, logged), f"scrubber records: {records}"
-    assert await env.read("LOG_LOST") == lost
-    await expect_counters(env)
+    await check_scrub_pass(env, lines, clean, lost, logged)
 
     seq = await run_frames(env, frames[3:6], seq)
     await expect_counters(env)
