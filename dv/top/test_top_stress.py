@@ -163,7 +163,7 @@ class Stress:
         """Frames at random times: back to back, after the intake drains, or after a pause."""
         for index in range(count):
             last = index == count - 1
-            pick = self.rng.random()
+            pick = self.rng.random() if spacing[1] else 1.0
             if pick < 0.25:
                 await self.env.cycles(self.rng.randint(*spacing))
             elif pick < 0.4:
@@ -339,7 +339,13 @@ class Stress:
         scrub = self.weights_clean()
         self.detach()
         self.start_background(scrub=scrub)
-        await self.burst(count, classes=(10, 2, 1, 1), bad_rate=0.15, flush_rate=0.1)
+        if self.rng.random() < 0.3:
+            # a flood behind a stalled output fills the mask slots, the frame buffers and the input stage
+            self.env.sink.hold(self.rng.randint(*LONG_STALL))
+            await self.burst(count, classes=(10, 2, 1, 1), bad_rate=0.15, spacing=(0, 0))
+            self.stats["flood"] += 1
+        else:
+            await self.burst(count, classes=(10, 2, 1, 1), bad_rate=0.15, flush_rate=0.1)
         await self.quiet("traffic")
 
     async def phase_kv_error(self):
