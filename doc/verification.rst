@@ -102,6 +102,16 @@ Test plan
        TREADY held low while frames enter with both mask slots full, a reset
        during a reload of good weights
      - ``make test-top-test_top_cover``
+   * - stress
+     - constrained-random runs that mix what the directed tests keep apart:
+       mask stalls short and long, input gaps and floods behind a stalled
+       output, register reads and scrubber, DEADLINE and host-flush writes
+       during frames, sequence gaps of every class and malformed frames, KV and
+       weight errors at random pages, layers and lines, DEADLINE near the frame
+       length, loads written while frames run and resets in mid-traffic. Every mask is checked
+       against the model, and the counters and the error log at each quiet
+       point. The seed comes from ``COCOTB_RANDOM_SEED``
+     - ``make test-top-test_top_stress``
 
 Formal
 ------

@@ -462,6 +462,30 @@ class Stress:
                      cycles, ok)
         await self.quiet("reload")
 
+    async def phase_reset(self):
+        """A reset while frames enter, run and leave behind random backpressure, and a frame in the first
+        cycle after it."""
+        env = self.env
+        env.sink.ready_probability = self.rng.choice((1.0, 0.5, 0.15))
+        env.source.gap_probability = self.rng.choice((0.0, 0.3))
+        count = self.rng.randint(2, 5)
+        for _ in range(count):
+            self.send(classes=(10, 2, 0, 0))
+        await env.cycles(self.rng.randint(10, count * self.network_latency))
+        lost = env.board.outstanding()
+        env.sink.hold(0)
+        await env.reset_block()
+        self.records = []
+        self.last_read = {}
+        self.latency_seen = 0
+        self.deadline = env.regs.get("LNTL_DEADLINE_RESET")
+        self.scrub_interval = env.regs.get("LNTL_SCRUB_INTERVAL_RESET")
+        self.scrub_en = False
+        self.send()
+        self.stats["reset"] += 1
+        env.log.info("reset with %d of %d frames without a mask", lost, count)
+        await self.quiet("reset")
+
     async def run(self, phases):
         for name in phases:
             await getattr(self, f"phase_{name}")()
@@ -470,13 +494,15 @@ class Stress:
         self.env.log.info("stress figures: %s", dict(sorted(self.stats.items())))
 
 
-async def stress(dut, name, weights, length):
-    """A run of `length` phases drawn with the given weights after a warm-up of 16 frames."""
+async def stress(dut, name, weights, length, required=()):
+    """A run of `length` phases drawn with the given weights, and the `required` ones at random places,
+    after a warm-up of 16 frames."""
     seed = test_seed(name)
     rng = random.Random(seed)
     dut._log.info("stress seed %d from COCOTB_RANDOM_SEED %s", seed, os.environ.get("COCOTB_RANDOM_SEED"))
-    env = await start_env(dut, bound_cycles=LOAD_CYCLES * (length + 2) + 400_000 * length + 30 * FRAME_CYCLES,
-                          seed=seed % 10_000, stall_cycles=60_000)
+    phase_count = length + len(required)
+    bound = LOAD_CYCLES * (phase_count + 2) + 400_000 * phase_count + 30 * FRAME_CYCLES
+    env = await start_env(dut, bound_cycles=bound, seed=seed % 10_000, stall_cycles=60_000)
     image = stimulus.weights_image("a")
     await env.load(image, expect_ok=True)
     runner = Stress(env, rng, image)
@@ -486,6 +512,8 @@ async def stress(dut, name, weights, length):
     await runner.quiet("warm-up")
     await runner.measure_latency()
     phases = rng.choices(list(weights), weights=list(weights.values()), k=length)
+    for phase in required:
+        phases.insert(rng.randint(0, len(phases)), phase)
     env.log.info("phases: %s", phases)
     await runner.run(phases)
     env.check()
@@ -512,12 +540,12 @@ async def stress_deadline(dut):
 
 @cocotb.test()
 async def stress_reload(dut):
-    """Loads written while frames run or wait behind a stalled output, between traffic."""
-    await stress(dut, "stress_reload", {"reload": 2, "traffic": 1}, 4)
+    """Loads written while frames run or wait behind a stalled output, and resets in mid-traffic."""
+    await stress(dut, "stress_reload", {"reload": 2, "traffic": 1}, 3, required=["reset"])
 
 
 @cocotb.test()
 async def stress_mixed(dut):
     """Every phase kind in a random order."""
-    weights = {"traffic": 2, "kv_error": 2, "weight_error": 1, "deadline": 2, "reload": 1}
+    weights = {"traffic": 2, "kv_error": 2, "weight_error": 1, "deadline": 2, "reload": 1, "reset": 1}
     await stress(dut, "stress_mixed", weights, 7)
