@@ -9,7 +9,10 @@ proved equivalent by eqy with dv/mutants/NAME.eqy, which reads the unmutated
 sources from gold/ and the mutated ones from gate/ and passes only on PASS. A row
 sby:NAME is a miter proof by SymbiYosys with dv/mutants/NAME.sby, in which the gold
 copy of the mutated file names its module with a _gold suffix so that one miter
-holds both designs, and which passes only on PASS. A proof
+holds both designs, and which passes only on PASS. A row dsec:NAME runs the Yosys
+script dv/mutants/NAME.ys once in gold/ and once in the mutated copy, each writing
+design.aig, and has ABC's sequential equivalence check (dsec) compare the two; it
+passes only when ABC reports the networks equivalent. A proof
 that runs past its time limit is a time-out, never a pass. A row that is neither
 killed, equivalent nor waived fails the run, unless dv/known_issues.txt lists it as
 mutant.ID with its reason: it is still run, printed as a known issue and counted
@@ -38,7 +41,7 @@ SKIP_PARTS = {".git", "build"}
 TIME_LIMIT = 1200
 PROOF_TIME_LIMIT = 1200
 MAX_WAIVED = 2
-PROOFS = ("eqy:", "sby:")
+PROOFS = ("eqy:", "sby:", "dsec:")
 
 
 def copy_tree(target):
@@ -177,8 +180,51 @@ def stop_session(session):
         time.sleep(1)
 
 
+def wait_proof(proof, limit):
+    """Waits for a proof started in a session of its own; on a time-out stops the whole session."""
+    try:
+        proof.wait(timeout=limit)
+        return True
+    except subprocess.TimeoutExpired:
+        stop_session(proof.pid)
+        proof.wait()
+        return False
+
+
+def prove_dsec(target, gold, name):
+    """Both sides to AIGER with one Yosys script, then ABC's dsec on the pair."""
+    script = ROOT / "dv" / "mutants" / f"{name}.ys"
+    start = time.monotonic()
+    env = dict(os.environ, TMPDIR="/tmp")  # ABC hangs on a long TMPDIR
+    with (target / "dsec.log").open("w") as log:
+        for side in (gold, target):
+            left = PROOF_TIME_LIMIT - (time.monotonic() - start)
+            build = subprocess.Popen(["yosys", "-q", "-l", "yosys.log", "-s", str(script)], cwd=side,
+                                     stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
+                                     env=env)
+            if not wait_proof(build, max(left, 1)):
+                return f"proof timeout after {PROOF_TIME_LIMIT} s"
+            if build.returncode != 0 or not (side / "design.aig").exists():
+                return "proof error: no AIGER"
+        left = PROOF_TIME_LIMIT - (time.monotonic() - start)
+        proof = subprocess.Popen(["yosys-abc", "-c", f"dsec {gold / 'design.aig'} design.aig"],
+                                 cwd=target, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                 text=True, start_new_session=True, env=env)
+        try:
+            output, _ = proof.communicate(timeout=max(left, 1))
+        except subprocess.TimeoutExpired:
+            stop_session(proof.pid)
+            proof.communicate()
+            return f"proof timeout after {PROOF_TIME_LIMIT} s"
+        log.write(output)
+    verdicts = re.findall(r"^Networks are (.*)$", output, re.MULTILINE)
+    if proof.returncode == 0 and len(verdicts) == 1 and verdicts[0].startswith("equivalent"):
+        return "equivalent"
+    return f"proof {verdicts[0].strip() if verdicts else 'error'}"
+
+
 def prove(target, row):
-    """Runs eqy or sby on the unmutated sources (gold) against the mutated copy (gate)."""
+    """Runs eqy, sby or dsec on the unmutated sources (gold) against the mutated copy (gate)."""
     tool, _, name = row["test"].partition(":")
     gold = target / "gold"
     gold.mkdir()
@@ -193,16 +239,14 @@ def prove(target, row):
         if count != 1:
             return "proof error: module not renamed"
         source.write_text(text)
+    if tool == "dsec":
+        return prove_dsec(target, gold, name)
     config = ROOT / "dv" / "mutants" / f"{name}.{tool}"
     # The proof runs in a session of its own, so a time-out also stops the solvers it started.
     with (target / f"{tool}.log").open("w") as log:
         proof = subprocess.Popen([tool, "-f", "-d", "proof", str(config)], cwd=target,
                                  stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            proof.wait(timeout=PROOF_TIME_LIMIT)
-        except subprocess.TimeoutExpired:
-            stop_session(proof.pid)
-            proof.wait()
+        if not wait_proof(proof, PROOF_TIME_LIMIT):
             return f"proof timeout after {PROOF_TIME_LIMIT} s"
     verdicts = [word for word in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
                 if (target / "proof" / word).exists()]
@@ -244,7 +288,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="")
     parser.add_argument("--ids", default="")
-    parser.add_argument("--proofs", action="store_true", help="only the rows proved by eqy or sby")
+    parser.add_argument("--proofs", action="store_true", help="only the rows proved by eqy, sby or dsec")
     parser.add_argument("--baseline", action="store_true",
                         help="run the selected rows' tests on unmutated copies; every one must pass")
     parser.add_argument("--jobs", type=int, default=2)
