@@ -6,8 +6,10 @@ and who read only the requirements and the plan. They worked concrete cases
 through it and reported faults they could show. A second reading of the plan
 added four cases (S1 to S4). Readings of the RTL against the specification
 added four more (D1 to D4), which changed the specification, and a reading of
-the abort path added D5. Every row names the test that covers it. The
-status of each test is in the known-issues list of the README.
+the abort path added D5. D6 was found by synthesis and D7 by the latency of
+an expired frame. Every row names the tests and proofs that reach
+the case, and says where part of it is not tested. The status of each test
+is in the known-issues list of the README.
 
 .. list-table::
    :header-rows: 1
