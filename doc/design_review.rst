@@ -8,8 +8,8 @@ added four cases (S1 to S4). Readings of the RTL against the specification
 added four more (D1 to D4), which changed the specification, and a reading of
 the abort path added D5. D6 was found by synthesis and D7 by the latency of
 an expired frame. Every row names the tests and proofs that reach
-the case, and says where part of it is not tested. The status of each test
-is in the known-issues list of the README.
+the case. Where part of a case is known to be untested, the row says so. The
+status of each test is in the known-issues list of the README.
 
 .. list-table::
    :header-rows: 1
