@@ -26,7 +26,7 @@ PNR_SYNTH_CMD = rm -rf $(PNR_STAGES) && \
 # layout from the synthesized netlist; -o keeps the flow from synthesizing again
 PNR_LAYOUT_CMD = $(PNR_FLOW) NUM_CORES=6 \
                  POST_FLOORPLAN_TCL=$(PNR_TOOLS_DIR)/pnr_floorplan.tcl \
-                 POST_FINAL_REPORT_TCL=$(PNR_TOOLS_DIR)/pnr_reports.tcl \
+                 POST_FINAL_REPORT_TCL=$(PNR_PROJECT)/syn/pnr_reports.tcl \
                  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish
 
 PNR_EQUIVALENCE_CMD = $(PNR_FLOW) EQUIVALENCE_DIR=$(EQUIVALENCE_DIR) PNR_STAGES=$(PNR_STAGES) \
