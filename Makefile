@@ -19,7 +19,7 @@ COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
 
 .PHONY: flow-home ci formal mutants mutants-proofs lint lint-verilator lint-slang elab synth pnr gls coverage \
-        coverage-runs test test-model test-units test-top $(addprefix test-unit-,$(UNIT_BENCHES)) \
+        coverage-runs test test-model accuracy test-units test-top $(addprefix test-unit-,$(UNIT_BENCHES)) \
         $(addprefix test-top-,$(TOP_MODULES)) clean
 
 ci: lint test elab formal mutants coverage
@@ -69,10 +69,14 @@ gls: flow-home
 	$(GLS_CMD)
 
 # TESTS
-test: test-model test-units test-top
+test: test-model accuracy test-units test-top
 
 test-model:
 	$(PYTEST) dv/model/tests
+
+# model-level mask error against float32, failing above the target
+accuracy:
+	python3 dv/model/accuracy.py
 
 test-units: $(addprefix test-unit-,$(UNIT_BENCHES))
 
