@@ -254,7 +254,12 @@ by SymbiYosys instead, named ``sby:NAME`` with ``dv/mutants/NAME.sby``. The
 miter holds both designs, the unmutated one renamed with a ``_gold`` suffix,
 and asserts equal outputs together with an invariant that ties the two states.
 The assertions are proved by k-induction, and the proof passes only on PASS.
-``make mutants-proofs`` runs the proofs alone. Some rules of these proofs
+The softmax is too large for both, so its rows are named ``dsec:smax``. Yosys
+flattens the unit under its bench top with ``dv/mutants/smax.ys``, once for
+each copy, with every register starting at zero and x bits tied to zero. ABC's
+sequential equivalence check (``dsec``) then compares the two AIGER files with
+register correspondence and induction, and the row passes only when ABC
+reports the networks equivalent. ``make mutants-proofs`` runs the proofs alone. Some rules of these proofs
 matter for reading them:
 
 - Registers that differ between the two designs, and the nets that carry the
