@@ -71,6 +71,9 @@ module lntl_kvpage_chk
     input logic [       4:0]                key_fifo_count,
     input logic [       4:0]                value_fifo_count,
     input logic [       4:0]                event_count,
+    input logic                             event_push,
+    input logic [       3:0]                event_sources,
+    input logic                             writeback_drop,
     input logic [       3:0]                writeback_count,
 
     // PAGE OPERATIONS AND BAD PAGES
@@ -174,6 +177,20 @@ module lntl_kvpage_chk
       key_fifo_count <= 5'd8 && value_fifo_count <= 5'd8 && event_count <= 5'd16 &&
       writeback_count <= 4'd8)
   else $error("KV cache queue over its depth");
+
+  // A push into a full event queue would lose its counts, which the event counters must not.
+  a_event_push_room :
+  assert property (@(posedge clk_i) disable iff (!checks_on) event_push |-> event_count < 5'd16)
+  else $error("KV event pushed into a full queue");
+
+  // The queue takes one source a cycle, and a dropped write-back rides on the result behind it.
+  a_event_sources_apart :
+  assert property (@(posedge clk_i) disable iff (!checks_on) $onehot0(event_sources))
+  else $error("two KV event sources in one cycle");
+
+  a_writeback_drop_carried :
+  assert property (@(posedge clk_i) disable iff (!checks_on) writeback_drop |-> event_sources[1:0] != '0)
+  else $error("dropped KV write-back with no result to carry it");
 
   // POOL: EVERY PAGE IS EXACTLY ONE OF FREE, IN USE, RETIRED
   logic [NumPages-1:0][2:0] owners;
@@ -612,6 +629,9 @@ bind lntl_kvpage lntl_kvpage_chk #(
     .key_fifo_count  (5'(u_key_pass.fifo_count_q)),
     .value_fifo_count(5'(u_value_pass.fifo_count_q)),
     .event_count     (5'(u_event.count_q)),
+    .event_push      (event_push),
+    .event_sources   ({retire, repair_ue != '0, result_event}),
+    .writeback_drop  (repair_drop),
     .writeback_count (4'(u_repair.queue_count_q)),
     .table_layer     (u_table.layer_q),
     .page_release    (u_table.release_en),
