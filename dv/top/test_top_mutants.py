@@ -85,9 +85,10 @@ async def residual_saturation(dut):
 # WATCHDOG
 @cocotb.test()
 async def deadline_one_cycle_short(dut):
-    """With a host flush before each frame the frame length is fixed. A DEADLINE one cycle below
-    that length expires the cycle before the handoff and aborts the frame; a DEADLINE equal to it
-    expires in the handoff cycle, where the commit wins."""
+    """Frames with a host flush: a DEADLINE one cycle below the measured LAT_LAST aborts a later
+    frame, and a DEADLINE equal to it lets a later frame complete. The later frames are dispatched
+    in other cycles and can be a cycle longer or shorter than the measured one, so this does not
+    pin the expiry to the handoff cycle."""
     frames = stimulus.features("tones_a")
     image = stimulus.weights_image("a")
     env = await start_env(dut, bound_cycles=4 * LOAD_CYCLES + 20 * FRAME_CYCLES)
