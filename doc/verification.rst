@@ -311,13 +311,9 @@ only.
      - 41
      - all others
    * - killed by a test written or chosen after a first run let it survive
-     - 4
-     - 12, 26, 39 (``test_top_mutants``), 52 (``test_full_window`` of the
-       KV bench)
-   * - survives its test on the final sources, listed as a known issue
-     - 1
-     - 28 (``test_top_mutants.deadline_one_cycle_short`` killed it in an
-       earlier run and passes on the mutant now)
+     - 5
+     - 12, 26, 28, 39 (``test_top_mutants``), 52 (``test_full_window`` of
+       the KV bench)
    * - proved equivalent by eqy
      - 6
      - 17, 20, 21, 44, 46, 48
@@ -341,8 +337,21 @@ only.
 A last run of the whole ``make mutants`` on the final sources, on three jobs
 on the shared machine, took 2,455 s of wall time and 7,337 s of runs. It
 reported 54 rows passed (the two waived ones among them), the three softmax proofs as known issues after their
-time-out, the two waivers, and mutant 28 as a survivor, which is now listed
-as a known issue too.
+time-out, the two waivers, and mutant 28 as a survivor.
+
+Mutant 28 moves the watchdog expiry one cycle later. Its first test,
+``deadline_one_cycle_short``, measures LAT_LAST on one flushed frame and
+applies the DEADLINE to later ones. Those later frames are dispatched in
+other cycles, and a flushed frame took 9,379 cycles when its last input beat
+came in an odd cycle and 9,380 in an even one. The DEADLINE one below the
+measured length was therefore two below the length of the frame it cut, and
+the mutant aborted that frame as well. The row now runs
+``deadline_boundary_from_reset``, which repeats one frame from a reset of the
+block with the same stimulus to the cycle, checks that the frames before it
+and its last input beat repeat the measured run, and applies DEADLINE = L - 1
+and L to it. Row 28 alone (``run.py --ids 28``) was killed by it, and the
+test passes on the design. The rest of the table was not run again after this
+change.
 
 Our first runs also showed three faults of the earlier runner, now fixed. Its
 copy left out the register header, so every register-test row was killed by a
