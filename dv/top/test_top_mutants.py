@@ -121,10 +121,9 @@ async def deadline_one_cycle_short(dut):
     env.check()
 
 
-
-# The frame of every run below starts from a reset of the block and sees the same stimulus cycle for
-# cycle. The KV stores alternate read and write cycles, so a frame dispatched one cycle later can
-# take one cycle more or less, and only a repeat from reset gives the measured length again.
+# Every run below starts from a reset of the block and repeats the same stimulus to the cycle. The
+# same flushed frame took one cycle more when dispatched in an even cycle than in an odd one, so
+# only a repeat from reset is sure to have the measured length.
 RESET_HOLD = 4
 WINDOW_FRAMES = 3
 END_STEPS = (47, 48)  # mask, then commit and handoff
