@@ -141,10 +141,10 @@ handoff in the expiry cycle completes the frame normally, because the
 commit, the handoff and the stop of the watchdog happen in one cycle.
 
 Note that the frame length is not fixed to the cycle. A layer's KV pass can
-take a cycle more or less depending on the pages in use, and the length of
-the same frame from the same state depends on the parity of the cycle of its
-last input beat, counted from reset. The two differ by one cycle, which is
-why the deadline boundary test repeats one frame from reset. A DEADLINE equal to one
+take a cycle more or less depending on the pages in use, and the length of the
+same frame from the same state depends on the parity of the cycle of its last
+input beat, counted from reset. The two differ by one cycle, which is why the
+deadline boundary test repeats one frame from reset. A DEADLINE equal to one
 frame's LAT_LAST therefore does not decide the outcome of the next frame.
 
 An expiry, or an uncorrectable word in the weight stream during a network
