@@ -264,7 +264,12 @@ by SymbiYosys instead, named ``sby:NAME`` with ``dv/mutants/NAME.sby``. The
 miter holds both designs, the unmutated one renamed with a ``_gold`` suffix,
 and asserts equal outputs together with an invariant that ties the two states.
 The assertions are proved by k-induction, and the proof passes only on PASS.
-``make mutants-proofs`` runs the proofs alone. Some rules of these proofs
+The softmax is too large for both, so its rows are named ``dsec:smax``. Yosys
+flattens the unit under its bench top with ``dv/mutants/smax.ys``, once for
+each copy, with every register starting at zero and x bits tied to zero. ABC's
+sequential equivalence check (``dsec``) then compares the two AIGER files with
+register correspondence and induction, and the row passes only when ABC
+reports the networks equivalent. ``make mutants-proofs`` runs the proofs alone. Some rules of these proofs
 matter for reading them:
 
 - Registers that differ between the two designs, and the nets that carry the
@@ -321,13 +326,9 @@ only.
      - 41
      - all others
    * - killed by a test written or chosen after a first run let it survive
-     - 4
-     - 12, 26, 39 (``test_top_mutants``), 52 (``test_full_window`` of the
-       KV bench)
-   * - survives its test on the final sources, listed as a known issue
-     - 1
-     - 28 (``test_top_mutants.deadline_one_cycle_short`` killed it in an
-       earlier run and passes on the mutant now)
+     - 5
+     - 12, 26, 28, 39 (``test_top_mutants``), 52 (``test_full_window`` of
+       the KV bench)
    * - proved equivalent by eqy
      - 6
      - 17, 20, 21, 44, 46, 48
@@ -351,8 +352,21 @@ only.
 A last run of the whole ``make mutants`` on the final sources, on three jobs
 on the shared machine, took 2,455 s of wall time and 7,337 s of runs. It
 reported 54 rows passed (the two waived ones among them), the three softmax proofs as known issues after their
-time-out, the two waivers, and mutant 28 as a survivor, which is now listed
-as a known issue too.
+time-out, the two waivers, and mutant 28 as a survivor.
+
+Mutant 28 moves the watchdog expiry one cycle later. Its first test,
+``deadline_one_cycle_short``, measures LAT_LAST on one flushed frame and
+applies the DEADLINE to later ones. Those later frames are dispatched in
+other cycles, and a flushed frame took 9,379 cycles when its last input beat
+came in an odd cycle and 9,380 in an even one. The DEADLINE one below the
+measured length was therefore two below the length of the frame it cut, and
+the mutant aborted that frame as well. The row now runs
+``deadline_boundary_from_reset``, which repeats one frame from a reset of the
+block with the same stimulus to the cycle, checks that the frames before it
+and its last input beat repeat the measured run, and applies DEADLINE = L - 1
+and L to it. Row 28 alone (``run.py --ids 28``) was killed by it, and the
+test passes on the design. The rest of the table was not run again after this
+change.
 
 Our first runs also showed three faults of the earlier runner, now fixed. Its
 copy left out the register header, so every register-test row was killed by a
