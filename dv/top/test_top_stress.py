@@ -306,8 +306,9 @@ class Stress:
             missing = want - got
             self.problem(f"{stage}: log records not in the model {dict(extra)}, model records not logged "
                          f"{dict(missing)}, LOG_LOST {lost}")
-        env.log.info("%s: %d masks, %d records, %d branches", stage, env.board.masks_seen, len(self.records),
-                     len(env.board.candidates))
+        env.log.info("%s: %d masks, %d records, %d branches, %d free and %d retired pages", stage,
+                     env.board.masks_seen, len(self.records), len(env.board.candidates), len(engine.kv.free),
+                     len(engine.kv.retired))
 
     def weights_clean(self):
         engine = self.env.board.candidates[0]
@@ -494,20 +495,20 @@ class Stress:
         self.env.log.info("stress figures: %s", dict(sorted(self.stats.items())))
 
 
-async def stress(dut, name, weights, length, required=()):
+async def stress(dut, name, weights, length, required=(), warm=16):
     """A run of `length` phases drawn with the given weights, and the `required` ones at random places,
-    after a warm-up of 16 frames."""
+    after a warm-up of `warm` frames."""
     seed = test_seed(name)
     rng = random.Random(seed)
     dut._log.info("stress seed %d from COCOTB_RANDOM_SEED %s", seed, os.environ.get("COCOTB_RANDOM_SEED"))
     phase_count = length + len(required)
-    bound = LOAD_CYCLES * (phase_count + 2) + 400_000 * phase_count + 30 * FRAME_CYCLES
+    bound = LOAD_CYCLES * (phase_count + 2) + 400_000 * phase_count + (warm + 16) * FRAME_CYCLES
     env = await start_env(dut, bound_cycles=bound, seed=seed % 10_000, stall_cycles=60_000)
     image = stimulus.weights_image("a")
     await env.load(image, expect_ok=True)
     runner = Stress(env, rng, image)
     env.board.detach()
-    for _ in range(16):
+    for _ in range(warm):
         runner.send()
     await runner.quiet("warm-up")
     await runner.measure_latency()
@@ -529,7 +530,7 @@ async def stress_traffic(dut):
 @cocotb.test()
 async def stress_errors(dut):
     """KV and weight errors at random pages, layers and lines, under traffic."""
-    await stress(dut, "stress_errors", {"kv_error": 3, "weight_error": 2, "traffic": 1}, 6)
+    await stress(dut, "stress_errors", {"kv_error": 3, "weight_error": 2, "traffic": 1}, 6, warm=32)
 
 
 @cocotb.test()
