@@ -107,11 +107,40 @@ Test plan
        mask stalls short and long, input gaps and floods behind a stalled
        output, register reads and scrubber, DEADLINE and host-flush writes
        during frames, sequence gaps of every class and malformed frames, KV and
-       weight errors at random pages, layers and lines, DEADLINE near the frame
-       length, loads written while frames run and resets in mid-traffic. Every mask is checked
-       against the model, and the counters and the error log at each quiet
-       point. The seed comes from ``COCOTB_RANDOM_SEED``
+       weight errors at random pages, layers and lines, DEADLINE near the
+       frame length, loads written while frames run and resets in
+       mid-traffic. Every mask is checked against the model, and the counters
+       and the error log at each quiet point. The seed comes from
+       ``COCOTB_RANDOM_SEED``
      - ``make test-top-test_top_stress``
+
+Stress runs
+-----------
+
+The stress tests place some requests only where the model can order them
+without looking at the design:
+
+- KV and weight errors are written at quiet points, between bursts of
+  frames, and never into a page or line that a running frame reads. Weight
+  errors are written only while the scrubber is off, and the scrubber runs in
+  a burst only when no weight line holds an error.
+- A host flush is written only once the intake has taken every queued beat,
+  so the next frame is the one it reaches.
+- A load is written either while exactly one frame may be running, or after
+  the two frames behind a stalled output have written their masks.
+- A frame sent while DEADLINE is near the frame length may commit or abort
+  after any number of KV passes, and the scoreboard keeps every model branch
+  that matches. Branches with equal state are merged.
+- Log records are compared as a multiset. The model predicts no WHERE or
+  LAYER for DEADLINE and ingress records and no SEQ for KV, scrubber and
+  write-back records, so those fields are not compared. LOG_LOST must cover
+  every model record not found.
+- During a burst, ID, CTRL, DEADLINE and SCRUB_INTERVAL must read as last
+  written, the counters, FRAMES, LAT_WORST, MAC_BUSY, PHASE_CYCLES and
+  LOG_LOST must not fall, and LAT_WORST must not be below an earlier
+  LAT_LAST. Other registers are read without a check.
+- The runs start from a window of 16 to 32 frames, so a retirement never
+  meets a full pool. Pool exhaustion is left to ``test_top_cover``.
 
 Formal
 ------

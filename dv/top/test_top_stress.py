@@ -16,7 +16,6 @@ LOAD_CYCLES = 40_000
 SEQ_MOD = 1 << 16
 LONG_STALL = (1_000, 25_000)  # mask stalls, below the watchdog's progress limit
 ABORT_VARIANTS = [{}] + [{"abort": True, "passes": passes} for passes in range(5)]
-KV_KINDS = ("EvKvCe", "EvKvUe", "EvKvRetire", "EvKvWbDrop")
 WEIGHT_KINDS = ("EvWCe", "EvWUe", "EvWScrubUe", "EvWWbDrop")
 FRAME_KINDS = ("EvSeqGap", "EvSeqFlush", "EvSeqBack", "EvFrameBad", "EvDeadline")
 MONOTONIC = ("FRAMES", "LAT_WORST", "MAC_BUSY", "PHASE_CYCLES", "LOG_LOST")
@@ -24,7 +23,7 @@ PLAIN_READS = ("STATUS", "FRAME_SEQ", "LAT_LAST", "IRQ_STATUS", "IRQ_ENABLE", "C
                "CRC_EXPECT", "LOG_COUNT")
 
 
-def test_seed(name):
+def run_seed(name):
     """The environment's seed (COCOTB_RANDOM_SEED) mixed with the test name."""
     return (cocotb.RANDOM_SEED * 1_000_003 + zlib.crc32(name.encode())) & 0xFFFF_FFFF
 
@@ -498,7 +497,7 @@ class Stress:
 async def stress(dut, name, weights, length, required=(), warm=16):
     """A run of `length` phases drawn with the given weights, and the `required` ones at random places,
     after a warm-up of `warm` frames."""
-    seed = test_seed(name)
+    seed = run_seed(name)
     rng = random.Random(seed)
     dut._log.info("stress seed %d from COCOTB_RANDOM_SEED %s", seed, os.environ.get("COCOTB_RANDOM_SEED"))
     phase_count = length + len(required)
