@@ -393,9 +393,10 @@ class Stress:
     async def phase_deadline(self):
         """DEADLINE rewritten at random times near the frame length: each frame may commit or abort."""
         env = self.env
-        low = max(self.network_latency - 2_600, 1)
-        high = self.network_latency + 300
-        self.deadline = self.rng.choice((self.rng.randint(low, high), self.rng.randint(1, 60)))
+        # around the commit cycle, anywhere in the frame, or inside the begin
+        latency = self.network_latency
+        low, high = self.rng.choice(((latency - 400, latency + 400), (1, latency), (1, 60)))
+        self.deadline = self.rng.randint(low, high)
         await env.set_deadline(self.deadline)
         self.start_background(scrub=False, deadlines=(low, high))
         first = self.env.board.masks_seen
