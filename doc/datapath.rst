@@ -6,7 +6,12 @@ The datapath is two units. ``lntl_mac`` computes LNS8 dot products, one
 scores. ``lntl_smax`` turns the scores of one head into softmax weights,
 accumulates the weighted values and divides. Both units share a three-stage
 linear-to-LNS8 converter (``lntl_lns8_log``), the lane table lookup
-(``lntl_lns8_lin``) and a flop result queue (``lntl_res_fifo``).
+(``lntl_lns8_lin``), a flop result queue (``lntl_res_fifo``) and the final
+add of a sum and carry pair in two half-width stages (``lntl_split_add``).
+The MAC registers the low half of that add again beside the high half,
+because a dot product can close in every cycle. The softmax reads the low
+half from the first stage, which holds it because block ends are at least
+three cycles apart.
 
 MAC
 ---

@@ -23,6 +23,7 @@ lntl_seq_prog.sv
 lntl_seq.sv
 lntl_res_fifo.sv
 lntl_csa_tree.sv
+lntl_split_add.sv
 lntl_lns8_lin.sv
 lntl_lns8_log.sv
 lntl_mac.sv

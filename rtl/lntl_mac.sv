@@ -241,27 +241,29 @@ module lntl_mac
 
   // STAGE 5: FINAL ADD, LOW HALF
   // The pair is resolved in two halves, so that no stage holds a 32-bit carry chain.
-  localparam int unsigned HalfW = AccW / 2;
-
-  logic low_q;
-  logic [HalfW-1:0] acc_low_q;
-  logic acc_carry_q;
-  logic [HalfW-1:0] high_sum_q;
-  logic [HalfW-1:0] high_carry_q;
+  logic  low_q;
   side_t low_side_q;
+  acc_t  acc_q;
 
   always_ff @(posedge clk_i) begin
     if (s4_q.valid && s4_q.last) begin
-      {acc_carry_q, acc_low_q} <= (HalfW + 1)'(save_sum_q[HalfW-1:0])
-          + (HalfW + 1)'(save_carry_q[HalfW-1:0]);
-      high_sum_q <= save_sum_q[AccW-1:HalfW];
-      high_carry_q <= save_carry_q[AccW-1:HalfW];
       low_side_q <= '{mode: s4_q.mode, fin: s4_q.fin, meta: s4_q.meta};
     end
   end
 
+  lntl_split_add #(
+      .Width  (AccW),
+      .HoldLow(1'b1)
+  ) u_final_add (
+      .clk_i    (clk_i),
+      .low_en_i (s4_q.valid && s4_q.last),
+      .high_en_i(low_q),
+      .sum_i    (save_sum_q),
+      .carry_i  (save_carry_q),
+      .value_o  (acc_q)
+  );
+
   // STAGE 6: FINAL ADD, HIGH HALF
-  acc_t  acc_q;
   logic  result_q;
   side_t result_side_q;
   tag_t  result_tag;
@@ -270,7 +272,6 @@ module lntl_mac
 
   always_ff @(posedge clk_i) begin
     if (low_q) begin
-      acc_q <= {high_sum_q + high_carry_q + HalfW'(acc_carry_q), acc_low_q};
       result_side_q <= low_side_q;
     end
   end

@@ -6,6 +6,7 @@ lntl_ovec_if.sv
 lntl_abort_if.sv
 lntl_res_fifo.sv
 lntl_csa_tree.sv
+lntl_split_add.sv
 lntl_lns8_lin.sv
 lntl_lns8_log.sv
 lntl_smax.sv

@@ -447,8 +447,6 @@ module lntl_smax
   // Each block is summed from zero in carry-save form and then merged into the head sums. The
   // sums wrap modulo 2^32 either way, so the result equals rescaling the head sums at the
   // block's first value.
-  localparam int unsigned HalfW = AccW / 2;
-
   logic [AccW-1:0] block_num_sum_q[Lanes];
   logic [AccW-1:0] block_num_carry_q[Lanes];
   logic [AccW-1:0] block_den_sum_q;
@@ -530,8 +528,8 @@ module lntl_smax
     end
   end
 
-  // STAGE 5: MERGE LOW HALVES
-  // The base and the block's pair are reduced to one pair, whose low halves are added here.
+  // STAGES 5 AND 6: MERGE
+  // The base and the block's pair are reduced to one pair, which is added in two halves.
   typedef struct packed {
     logic valid;
     logic last;  // closes the head
@@ -540,14 +538,6 @@ module lntl_smax
 
   merge_t merge_q;
   merge_t high_q;
-  logic [HalfW-1:0] num_low_q[Lanes];
-  logic [Lanes-1:0] num_carry_q;
-  logic [HalfW-1:0] num_pair_sum_q[Lanes];
-  logic [HalfW-1:0] num_pair_carry_q[Lanes];
-  logic [HalfW-1:0] den_low_q;
-  logic den_carry_q;
-  logic [HalfW-1:0] den_pair_sum_q;
-  logic [HalfW-1:0] den_pair_carry_q;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_merge_num
     logic [AccW-1:0] operand[3];
@@ -567,14 +557,17 @@ module lntl_smax
         .carry_o  (carry)
     );
 
-    always_ff @(posedge clk_i) begin
-      if (merge_q.valid) begin
-        {num_carry_q[lane], num_low_q[lane]} <= (HalfW + 1)'(sum[HalfW-1:0])
-            + (HalfW + 1)'(carry[HalfW-1:0]);
-        num_pair_sum_q[lane] <= sum[AccW-1:HalfW];
-        num_pair_carry_q[lane] <= carry[AccW-1:HalfW];
-      end
-    end
+    lntl_split_add #(
+        .Width  (AccW),
+        .HoldLow(1'b0)
+    ) u_add (
+        .clk_i    (clk_i),
+        .low_en_i (merge_q.valid),
+        .high_en_i(high_q.valid),
+        .sum_i    (sum),
+        .carry_i  (carry),
+        .value_o  (num_q[lane])
+    );
   end
 
   logic [AccW-1:0] merge_den_in[3];
@@ -594,35 +587,17 @@ module lntl_smax
       .carry_o  (merge_den_carry)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (merge_q.valid) begin
-      {den_carry_q, den_low_q} <= (HalfW + 1)'(merge_den_sum[HalfW-1:0])
-          + (HalfW + 1)'(merge_den_carry[HalfW-1:0]);
-      den_pair_sum_q <= merge_den_sum[AccW-1:HalfW];
-      den_pair_carry_q <= merge_den_carry[AccW-1:HalfW];
-    end
-  end
-
-  // STAGE 6: MERGE HIGH HALVES
-  logic [HalfW-1:0] num_high_q[Lanes];
-  logic [HalfW-1:0] den_high_q;
-
-  always_ff @(posedge clk_i) begin
-    if (high_q.valid) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        num_high_q[lane] <= num_pair_sum_q[lane] + num_pair_carry_q[lane]
-            + HalfW'(num_carry_q[lane]);
-      end
-      den_high_q <= den_pair_sum_q + den_pair_carry_q + HalfW'(den_carry_q);
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      num_q[lane] = {num_high_q[lane], num_low_q[lane]};
-    end
-    den_q = {den_high_q, den_low_q};
-  end
+  lntl_split_add #(
+      .Width  (AccW),
+      .HoldLow(1'b0)
+  ) u_den_add (
+      .clk_i    (clk_i),
+      .low_en_i (merge_q.valid),
+      .high_en_i(high_q.valid),
+      .sum_i    (merge_den_sum),
+      .carry_i  (merge_den_carry),
+      .value_o  (den_q)
+  );
 
   // STAGE VALIDS
   logic sums_done_q;

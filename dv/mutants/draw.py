@@ -51,6 +51,7 @@ CONTROL_WORDS = re.compile(
 UNIT_TESTS = {
     "lntl_mac": "test-unit-mac",
     "lntl_csa_tree": "test-unit-mac",
+    "lntl_split_add": "test-unit-mac",
     "lntl_lns8": "test-unit-mac",
     "lntl_res_fifo": "test-unit-mac",
     "lntl_smax": "test-unit-smax",
