@@ -16,3 +16,5 @@ public_flat_rw -module "lntl_kvpage" -var "pass_active_q"
 public_flat_rw -module "lntl_kvpage" -var "pass_layer_q"
 public_flat_rw -module "lntl_kv_repair" -var "*"
 public_flat_rw -module "lntl_wmem_stream" -var "*"
+public_flat_rw -module "lntl_csr" -var "count_q"
+public_flat_rw -module "lntl_csr_log" -var "lost_q"
