@@ -1,11 +1,16 @@
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, ReadOnly
 
+import lns8
+import lntl_model
 import stimulus
 from lntl_model import EVENTS as MODEL_EVENTS
+from ram_access import kv_line_of, word_bit
 from top_env import start_env
 
 SHORT_BOUND = 80_000
+FRAME_CYCLES = 13_000
+LOAD_CYCLES = 40_000
 ALL_ONES = 0xFFFF_FFFF
 LOG_DEPTH = 16
 QUIET = 24  # cycles for the last record to reach the log and its loss the count
@@ -158,4 +163,98 @@ async def event_count_saturation(dut):
     await stray_burst(env, 9)
     await check("9 stray beats after the clear")
     assert await read_count(env, "EvStrayR") == 9
+    env.check()
+
+
+# LOG ARBITRATION
+class StrayStream:
+    """A stray R beat in every cycle until stopped; the model counts the beats taken."""
+
+    def __init__(self, env):
+        self.env = env
+        self.running = False
+        self.taken = 0
+        self.task = None
+
+    def start(self):
+        self.running = True
+        self.task = cocotb.start_soon(self._drive())
+
+    async def _drive(self):
+        dut = self.env.dut
+        clk = self.env.clock_reset.clk
+        await RisingEdge(clk)
+        dut.m_axi_rdata.value = 0x0F0E_0D0C_0B0A_0908
+        dut.m_axi_rresp.value = 0
+        dut.m_axi_rid.value = 0
+        dut.m_axi_rlast.value = 1
+        dut.m_axi_rvalid.value = 1
+        # RREADY in the read-only phase is what the next edge takes the beat with
+        while self.running:
+            await ReadOnly()
+            self.taken += int(dut.m_axi_rready.value)
+            await RisingEdge(clk)
+        dut.m_axi_rvalid.value = 0
+        dut.m_axi_rlast.value = 0
+
+    async def stop(self):
+        self.running = False
+        await self.task
+        self.env.board.call("stray_r", self.taken)
+        return self.taken
+
+
+@cocotb.test()
+async def kv_records_meet_stray_beats(dut):
+    """Two corrected words in one KV line give two KV records in a row while a stray R beat arrives
+    in every cycle of the frame, so the KV record waits for the log behind the weight store's.
+    Counters, masks and kept plus lost records against the model."""
+    frames = iter(stimulus.features("tones_b"))
+    env = await start_env(dut, bound_cycles=LOAD_CYCLES + 6 * FRAME_CYCLES)
+    await env.load(stimulus.weights_image("b"), expect_ok=True)
+    seq = 0x3100
+    env.send_frame(seq, next(frames))
+    await env.wait_frame_quiet()
+    ping = env.board.engine.kv.tables[0].ping
+    assert ping is not None, "no open page after the first frame"
+    env.inject_kv("k", ping.page, kv_line_of(0, 0), [word_bit(0, 9), word_bit(1, 21)])
+
+    stream = StrayStream(env)
+    stream.start()
+    env.send_frame(seq + 1, next(frames))
+    await env.wait_frame_quiet(extra=QUIET)
+    taken = await stream.stop()
+    await env.cycles(QUIET)
+    kept = await env.read("LOG_COUNT")
+    lost = await env.read("LOG_LOST")
+    records = model_records(env)
+    env.log.info("%d stray beats in the frame, %d records kept, %d lost, model %d", taken, kept, lost, records)
+    assert model_count(env, "EvKvCe") == 2, "the model did not see two corrected KV words"
+    assert kept == LOG_DEPTH and kept + lost == records, f"{kept} kept and {lost} lost, model {records} records"
+    seen, differences = await env.compare_counters()
+    assert not differences, f"event counters differ (seen, model): {differences}"
+    env.check()
+
+
+# RESIDUAL PATH
+@cocotb.test()
+async def residual_positive_saturation(dut):
+    """Input, value, attention-output and feed-forward weights at the most positive code with unity
+    norm gains drive the residual sums above the accumulator range; masks bit-exact."""
+    weights = lntl_model.Weights.from_image(stimulus.weights_image("a"))
+    most_positive = lns8.encode(0, 63)
+    unity = lns8.encode(0, 0)
+    weights.win[:] = most_positive
+    for layer in weights.layers:
+        layer.g1[:] = unity
+        layer.g2[:] = unity
+        for matrix in (layer.wv, layer.wo, layer.w1, layer.w2):
+            matrix[:] = most_positive
+    env = await start_env(dut, bound_cycles=LOAD_CYCLES + 10 * FRAME_CYCLES)
+    await env.set_scrub(False)
+    await env.load(weights.to_image(), expect_ok=True)
+    frames = stimulus.features("tones_a")
+    for seq in range(0x2500, 0x2503):
+        env.send_frame(seq, frames[seq - 0x2500])
+    await env.wait_frame_quiet()
     env.check()
