@@ -207,8 +207,8 @@ class StrayStream:
 @cocotb.test()
 async def kv_records_meet_stray_beats(dut):
     """Two corrected words in one KV line give two KV records in a row while a stray R beat arrives
-    in every cycle of the frame, so the KV record waits for the log behind the weight store's.
-    Counters, masks and kept plus lost records against the model."""
+    in every cycle of the frame, so that a KV record meets a weight-store record at the log and waits
+    behind it. Counters, masks and kept plus lost records against the model."""
     frames = iter(stimulus.features("tones_b"))
     env = await start_env(dut, bound_cycles=LOAD_CYCLES + 6 * FRAME_CYCLES)
     await env.load(stimulus.weights_image("b"), expect_ok=True)
