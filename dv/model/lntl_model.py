@@ -1003,8 +1003,10 @@ class Engine:
         return flush
 
     # FRAME
-    def frame(self, seq, feat, flush=False, abort=False, bad=False, passes=lns8.LAYERS):
-        """One dispatched frame. abort cuts it after the given number of KV passes."""
+    def frame(self, seq, feat, flush=False, abort=False, bad=False, passes=lns8.LAYERS, kv_flips=()):
+        """One dispatched frame. abort cuts it after the given number of KV passes. kv_flips are
+        (half, page, line, data bits, check bits) that flip in the KV RAM after the frame's passes
+        and before its frame-end work."""
         feat = bytes(feat)
         assert len(feat) == lns8.NET_DIM
         seq %= SEQ_MOD
@@ -1050,6 +1052,8 @@ class Engine:
             return heads
 
         result = network(self._weights, feat, attention, passes=cut)
+        for flip in kv_flips:
+            self.inject_kv(*flip)
         if cut is not None:
             self.kv.skip()
             self.kv.check()
