@@ -11,6 +11,8 @@ from top_env import start_env
 SHORT_BOUND = 80_000
 FRAME_CYCLES = 13_000
 LOAD_CYCLES = 40_000
+PAGE_FRAMES = 16
+LAST_LAYER = 3
 ALL_ONES = 0xFFFF_FFFF
 LOG_DEPTH = 16
 QUIET = 24  # cycles for the last record to reach the log and its loss the count
@@ -233,6 +235,51 @@ async def kv_records_meet_stray_beats(dut):
     assert kept == LOG_DEPTH and kept + lost == records, f"{kept} kept and {lost} lost, model {records} records"
     seen, differences = await env.compare_counters()
     assert not differences, f"event counters differ (seen, model): {differences}"
+    env.check()
+
+
+# KV WRITE-BACK
+@cocotb.test()
+async def kv_write_back_reread_ue(dut):
+    """A corrected word in a closed page of layer 0 is queued for write-back. While the last layer's
+    pass runs, a second bit flips in the same word, so the re-read at frame end finds it uncorrectable,
+    counts it and marks the page bad; the page is then retired and copied. Masks and counters against
+    the model, which sees the same flip after the frame's passes."""
+    frames = iter(stimulus.features("tones_a"))
+    env = await start_env(dut, bound_cycles=LOAD_CYCLES + 8 * FRAME_CYCLES)
+    await env.load(stimulus.weights_image("a"), expect_ok=True)
+    engine = env.board.engine
+    seq = 0x3600
+    for step in (0, PAGE_FRAMES):
+        env.send_frame(seq + step, next(frames))
+    await env.wait_frame_quiet()
+    closed = engine.kv.tables[0].closed
+    assert closed, "layer 0 has no closed page"
+    page = closed[-1].page
+    line = kv_line_of(1, 0)
+    env.inject_kv("k", page, line, [word_bit(0, 9)])
+
+    kvpage = env.block.u_kvpage
+    clk = env.clock_reset.clk
+    item = env.send_frame(seq + PAGE_FRAMES + 1, next(frames), kv_flips=[("k", page, line, [word_bit(0, 40)], [])])
+    await item.done.wait()
+    for _ in range(2 * FRAME_CYCLES):
+        await RisingEdge(clk)
+        await ReadOnly()
+        if int(kvpage.pass_active_q.value) and int(kvpage.pass_layer_q.value) == LAST_LAYER:
+            break
+    else:
+        raise AssertionError("the last layer's pass did not start")
+    await RisingEdge(clk)
+    assert env.board.outstanding() == 1, "the frame ended before the second flip"
+    env.ram.flip_kv("k", page, line, [word_bit(0, 40)])
+    await env.wait_frame_quiet()
+    assert page in engine.kv.retired, "the model did not retire the page after the re-read"
+    env.send_frame(seq + PAGE_FRAMES + 2, next(frames))
+    await env.wait_frame_quiet()
+    seen, differences = await env.compare_counters()
+    assert not differences, f"event counters differ (seen, model): {differences}"
+    assert seen["EvKvCe"] == 1 and seen["EvKvUe"] == 1, f"KV_CE {seen['EvKvCe']}, KV_UE {seen['EvKvUe']}"
     env.check()
 
 
