@@ -5,13 +5,15 @@ import lns8
 import lntl_model
 import stimulus
 from lntl_model import EVENTS as MODEL_EVENTS
-from ram_access import kv_line_of, word_bit
+from ram_access import kv_line_of, slot_words, word_bit
 from top_env import start_env
 
 SHORT_BOUND = 80_000
 FRAME_CYCLES = 13_000
 LOAD_CYCLES = 40_000
 PAGE_FRAMES = 16
+WINDOW_PAGES = 8
+TABLE_IDLE = 0
 LAST_LAYER = 3
 ALL_ONES = 0xFFFF_FFFF
 LOG_DEPTH = 16
@@ -280,6 +282,98 @@ async def kv_write_back_reread_ue(dut):
     seen, differences = await env.compare_counters()
     assert not differences, f"event counters differ (seen, model): {differences}"
     assert seen["EvKvCe"] == 1 and seen["EvKvUe"] == 1, f"KV_CE {seen['EvKvCe']}, KV_UE {seen['EvKvUe']}"
+    env.check()
+
+
+# KV POOL
+async def kv_idle(env, bound=40_000):
+    """Wait until the page table has ended the frame-end work, which the mask does not wait for."""
+    state = env.block.u_kvpage.u_table.state_q
+    for _ in range(bound // 16):
+        if int(state.value) == TABLE_IDLE:
+            return
+        await env.cycles(16)
+    raise AssertionError(f"page table still busy {bound} cycles after the frame")
+
+
+def lowest_slot(mask):
+    return (mask & -mask).bit_length() - 1
+
+
+def break_slot(env, page, mask):
+    """A double-bit error in the K line of head 0 of the lowest valid slot."""
+    slot = lowest_slot(mask)
+    word = slot_words(slot)[0]
+    env.inject_kv("k", page, kv_line_of(0, slot), [word_bit(word, 9), word_bit(word, 40)])
+
+
+@cocotb.test()
+async def bad_ping_without_pong(dut):
+    """Uncorrectable words in two frames retire pages until layer 0 has no closed page and the pool
+    is empty. The next frame then has no pong in layer 0 and finds an uncorrectable word in every
+    ping. The other layers retire theirs at the commit, so layer 0's has no spare to be copied into
+    and is dropped. Masks, pool and counters against the model."""
+    frames = iter(stimulus.features("tones_a"))
+    env = await start_env(dut, bound_cycles=LOAD_CYCLES + 24 * FRAME_CYCLES)
+    await env.load(stimulus.weights_image("a"), expect_ok=True)
+    engine = env.board.engine
+    tables = engine.kv.tables
+    base = 0x5800
+
+    # two slots in each of eight logical pages: seven closed pages and a ping in every layer
+    for lpage in range(WINDOW_PAGES):
+        for slot in range(2):
+            env.send_frame(base + PAGE_FRAMES * lpage + slot, next(frames))
+    await env.wait_frame_quiet()
+    await kv_idle(env)
+    seq = base + PAGE_FRAMES * (WINDOW_PAGES - 1) + 2
+    assert all(len(table.closed) == WINDOW_PAGES - 1 for table in tables), "windows not full"
+
+    # every closed page of layer 0 and all but the two newest of the other layers: eight copies
+    # take the spares and the rest are dropped
+    for layer, table in enumerate(tables):
+        for index, entry in enumerate(table.closed):
+            if layer == 0 or index < len(table.closed) - 2:
+                break_slot(env, entry.page, entry.mask)
+    env.send_frame(seq, next(frames))
+    seq += 1
+    await env.wait_frame_quiet()
+    await kv_idle(env)
+    assert not engine.kv.free, f"pool holds {sorted(engine.kv.free)}"
+
+    # the oldest page of each layer is released for the next pong, so it is left alone
+    for table in tables:
+        for entry in table.closed[1:]:
+            if entry.mask:
+                break_slot(env, entry.page, entry.mask)
+    env.send_frame(seq, next(frames))
+    seq += 1
+    await env.wait_frame_quiet()
+    await kv_idle(env)
+    assert not tables[0].closed and not engine.kv.free, (
+        f"layer 0 holds {[entry.page for entry in tables[0].closed]}, pool {sorted(engine.kv.free)}"
+    )
+
+    # Every ping gets an uncorrectable word. The other layers take their pongs from their oldest
+    # pages and retire their old pings at the commit, so the pool stays empty for layer 0.
+    pings = [table.ping for table in tables]
+    assert all(entry is not None and entry.mask for entry in pings), "a layer has no ping with a valid slot"
+    bad_ping = pings[0].page
+    for entry in pings:
+        break_slot(env, entry.page, entry.mask)
+    env.send_frame(seq, next(frames))
+    seq += 1
+    await env.wait_frame_quiet()
+    await kv_idle(env)
+    assert bad_ping in engine.kv.retired and tables[0].ping is None, (
+        f"ping {bad_ping} of layer 0 not dropped: ping {tables[0].ping}, pool {sorted(engine.kv.free)}"
+    )
+    env.send_frame(seq, next(frames))
+    await env.wait_frame_quiet()
+    await kv_idle(env)
+    seen, differences = await env.compare_counters()
+    assert not differences, f"event counters differ (seen, model): {differences}"
+    env.log.info("KV_UE %d, KV_RETIRE %d, pool %s", seen["EvKvUe"], seen["EvKvRetire"], sorted(engine.kv.free))
     env.check()
 
 
