@@ -102,6 +102,13 @@ Test plan
        TREADY held low while frames enter with both mask slots full, a reset
        during a reload of good weights
      - ``make test-top-test_top_cover``
+   * - coverage closure
+     - LOG_LOST and three event counters carried from a preset near the top
+       into saturation and cleared there, a KV record that waits behind a
+       weight-store record at the log, a KV write-back re-read that finds an
+       uncorrectable word, a bad ping dropped in a layer with no pong and an
+       empty pool, residual sums above the accumulator range
+     - ``make test-top-test_top_coverage``
 
 Formal
 ------
@@ -433,6 +440,14 @@ words in a stream and deadline expiry) are covered per layer. The others
 (loads, the scrubber, stray R beats and the sequence and framing events) have
 one point each. ``dv/top/test_top_cover.py`` holds the tests that reach the
 points that no other test reaches.
+
+The 32-bit counts of LOG_LOST and COUNT[k] cannot be carried to their top from
+the ports, because 2^32 events would take days of simulation. The tests of
+``dv/top/test_top_coverage.py`` therefore write a count 16 below the top (or
+just below bit 31) into the counter register through the simulator, in a cycle
+with no event. Every later event comes from the ports, and each read is
+compared with the model's event count added to the preset and saturated at all
+ones, as the specification states.
 
 Sign-off
 --------
