@@ -176,7 +176,7 @@ module lntl_csr
   // LOG
   logic [Units-1:0] log_req;
   err_rec_t log_rec[Units];
-  logic [Units-1:0] log_drop;
+  logic [LogDropW-1:0] log_drop[Units];
   logic [Units-1:0] log_grant;
   logic log_valid;
   err_rec_t log_head;
@@ -506,7 +506,10 @@ module lntl_csr
   assign log_rec[1] = ev_seq.log_rec;
   assign log_rec[2] = ev_kv.log_rec;
   assign log_rec[3] = ev_wmem.log_rec;
-  assign log_drop = {ev_wmem.log_drop, ev_kv.log_drop, ev_seq.log_drop, ev_ingress.log_drop};
+  assign log_drop[0] = ev_ingress.log_drop;
+  assign log_drop[1] = ev_seq.log_drop;
+  assign log_drop[2] = ev_kv.log_drop;
+  assign log_drop[3] = ev_wmem.log_drop;
   assign ev_ingress.log_ready = log_grant[0];
   assign ev_seq.log_ready = log_grant[1];
   assign ev_kv.log_ready = log_grant[2];

@@ -9,10 +9,10 @@ module lntl_csr_log
     input logic rst_ni,
 
     // UNIT RECORDS
-    input  logic     [Sources-1:0] req_i,
-    input  err_rec_t               rec_i  [Sources],
-    input  logic     [Sources-1:0] drop_i,
-    output logic     [Sources-1:0] grant_o,
+    input  logic     [ Sources-1:0] req_i,
+    input  err_rec_t                rec_i  [Sources],
+    input  logic     [LogDropW-1:0] drop_i [Sources],
+    output logic     [ Sources-1:0] grant_o,
 
     // REGISTER SIDE
     input  logic                       pop_i,
@@ -25,7 +25,7 @@ module lntl_csr_log
 
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned SourceW = $clog2(Sources);
-  localparam int unsigned LostIncW = $clog2(Sources + 2);
+  localparam int unsigned LostIncW = $clog2(Sources * (2 ** LogDropW - 1) + 2);
   localparam int unsigned LostHighW = 32 - LostIncW;
 
   // ARBITER

@@ -6,7 +6,7 @@ interface lntl_event_if;
   logic log_valid;
   logic log_ready;
   err_rec_t log_rec;
-  logic log_drop;  // pulse, a record was lost while one was pending
+  logic [LogDropW-1:0] log_drop;  // records lost in the unit this cycle
 
   modport source(output inc, output log_valid, output log_rec, output log_drop, input log_ready);
   modport sink(input inc, input log_valid, input log_rec, input log_drop, output log_ready);

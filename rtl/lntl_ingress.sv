@@ -88,8 +88,7 @@ module lntl_ingress
   logic log_take;
   logic seq_keep;
   logic frame_keep;
-  logic [1:0] drop_count_q;
-  logic [2:0] drop_sum;
+  logic [LogDropW-1:0] drop_q;
 
   // INPUT STAGE
   // The stage holds a beat that starts a frame until a buffer is free, so TREADY
@@ -363,22 +362,19 @@ module lntl_ingress
   end
 
   assign events.log_valid = seq_pend_q || frame_pend_q;
-  assign events.log_rec = show_frame ? frame_rec_q : seq_rec_q;
+  assign events.log_rec   = show_frame ? frame_rec_q : seq_rec_q;
 
   // LOST RECORDS
-  // A record that meets a pending one of its kind is lost. Two losses in one
-  // cycle leave as two drop pulses.
-  assign drop_sum = 3'(drop_count_q) + 3'(seq_new && seq_keep) + 3'(frame_new && frame_keep) -
-      3'(drop_count_q != '0);
-
+  // A record that meets a pending one of its kind is lost. The count is registered
+  // to line up with the event pulses.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      drop_count_q <= '0;
+      drop_q <= '0;
     end else begin
-      drop_count_q <= drop_sum > 3'd3 ? 2'd3 : drop_sum[1:0];
+      drop_q <= LogDropW'(seq_new && seq_keep) + LogDropW'(frame_new && frame_keep);
     end
   end
 
-  assign events.log_drop = drop_count_q != '0;
+  assign events.log_drop = drop_q;
 
 endmodule

@@ -125,7 +125,9 @@ module lntl_kv_event
   err_rec_t record;
   logic log_valid_q;
   err_rec_t log_rec_q;
-  logic log_drop_q;
+  logic [LogDropW-1:0] log_drop_q;
+  logic [LogDropW-1:0] emit_lost;
+  logic [LogDropW-1:0] push_lost;
   logic [Events-1:0] inc_q;
 
   always_comb begin
@@ -136,15 +138,21 @@ module lntl_kv_event
     record.seq   = head.seq;
   end
 
+  // A push into a full queue loses the record of every event it carries.
+  assign emit_lost = LogDropW'(emit && log_valid_q && !events.log_ready);
+  assign push_lost = push_i && full ? LogDropW'($countones(
+      {push_extra_i, push_corrected_i | push_uncorrectable_i}
+  )) : '0;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       log_valid_q <= 1'b0;
       log_rec_q <= '0;
-      log_drop_q <= 1'b0;
+      log_drop_q <= '0;
       inc_q <= '0;
     end else begin
       inc_q <= emit ? Events'(1) << emit_kind : '0;
-      log_drop_q <= (emit && log_valid_q && !events.log_ready) || (push_i && full);
+      log_drop_q <= emit_lost + push_lost;
       if (!log_valid_q || events.log_ready) begin
         log_valid_q <= emit;
         if (emit) begin

@@ -163,6 +163,7 @@ package lntl_pkg;
   } event_e;
 
   localparam int unsigned Events = 16;
+  localparam int unsigned LogDropW = 3;  // all seven weight store kinds lost in one cycle
 
   typedef struct packed {
     event_e kind;

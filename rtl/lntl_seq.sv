@@ -436,7 +436,7 @@ module lntl_seq
     events.inc = '0;
     events.inc[EvDeadline] = deadline_event;
   end
-  assign events.log_drop  = deadline_event && log_valid_q && !events.log_ready;
+  assign events.log_drop  = LogDropW'(deadline_event && log_valid_q && !events.log_ready);
   assign events.log_valid = log_valid_q;
   assign events.log_rec   = log_rec_q;
 

@@ -437,34 +437,34 @@ module lntl_wmem
     end
   end
 
-  // Records beyond the first in a cycle, or one that finds the pending record waiting, are lost.
-  logic [2:0] record_count;
-  logic record_lost;
+  // A cycle keeps at most one record, and none while the pending record waits. The rest are lost.
+  logic [LogDropW-1:0] record_count;
+  logic record_kept;
+  logic [LogDropW-1:0] record_lost;
 
-  assign record_count = 3'(stream_ue_report || scrub_ue) + 3'(axi_error) + 3'(crc_fail) + 3'(wb_drop) +
-      3'(stream_ce || scrub_ce) + 3'(stray);
-  assign record_lost = (record_count > 3'd1) ||
-      (new_record && events.log_valid && !events.log_ready);
+  assign record_count = LogDropW'($countones(inc));
+  assign record_kept  = new_record && (!events.log_valid || events.log_ready);
+  assign record_lost  = record_count - LogDropW'(record_kept);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       events.inc       <= '0;
       events.log_valid <= 1'b0;
-      events.log_drop  <= 1'b0;
+      events.log_drop  <= '0;
     end else begin
       events.inc      <= inc;
       events.log_drop <= record_lost;
       if (events.log_valid && events.log_ready) begin
         events.log_valid <= 1'b0;
       end
-      if (new_record && (!events.log_valid || events.log_ready)) begin
+      if (record_kept) begin
         events.log_valid <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (new_record && (!events.log_valid || events.log_ready)) begin
+    if (record_kept) begin
       events.log_rec <= record;
     end
   end

@@ -45,6 +45,8 @@ module lntl_csr_chk
     input logic     [      4:0] log_count
 );
 
+  localparam int unsigned LostIncW = $clog2(Units * (2 ** LogDropW - 1) + 2);
+
   logic [4:0] count_next;
   logic past_valid_q;  // the previous cycle was out of reset
 
@@ -158,7 +160,7 @@ module lntl_csr_chk
   end
 
   a_lost_high_flag :
-  assert property (@(posedge clk_i) disable iff (!checks_on) lost_high == &lost[31:3])
+  assert property (@(posedge clk_i) disable iff (!checks_on) lost_high == &lost[31:LostIncW])
   else $error("lost-record saturation flag differs from its upper bits");
 
   a_lost_saturate :

@@ -19,11 +19,11 @@ module lntl_ingress_chk
     input vec_t   frame_feat,
 
     // EVENTS
-    input logic     [Events-1:0] inc,
-    input logic                  log_valid,
-    input logic                  log_ready,
-    input err_rec_t              log_rec,
-    input logic                  log_drop,
+    input logic     [  Events-1:0] inc,
+    input logic                    log_valid,
+    input logic                    log_ready,
+    input err_rec_t                log_rec,
+    input logic     [LogDropW-1:0] log_drop,
 
     // INTERNAL
     input logic [1:0] full,

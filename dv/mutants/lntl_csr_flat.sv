@@ -45,11 +45,11 @@ module lntl_csr_flat
     input seq_t                 frame_seq_i,
 
     // EVENTS: INGRESS, SEQUENCER, KV CACHE, WEIGHT STORE
-    input  logic     [3:0][Events-1:0] ev_inc_i,
-    input  logic     [3:0]             ev_log_valid_i,
-    output logic     [3:0]             ev_log_ready_o,
-    input  err_rec_t [3:0]             ev_log_rec_i,
-    input  logic     [3:0]             ev_log_drop_i
+    input  logic     [3:0][  Events-1:0] ev_inc_i,
+    input  logic     [3:0]               ev_log_valid_i,
+    output logic     [3:0]               ev_log_ready_o,
+    input  err_rec_t [3:0]               ev_log_rec_i,
+    input  logic     [3:0][LogDropW-1:0] ev_log_drop_i
 );
 
   // The proof compares PREADY a cycle late, which shows every cycle of it, so that the net

@@ -16,11 +16,11 @@ module lntl_kv_event_flat
     input  seq_t                         push_seq_i,
     output logic   [                4:0] count_o,
 
-    output logic     [Events-1:0] inc_o,
-    output logic                  log_valid_o,
-    input  logic                  log_ready_i,
-    output err_rec_t              log_rec_o,
-    output logic                  log_drop_o
+    output logic     [  Events-1:0] inc_o,
+    output logic                    log_valid_o,
+    input  logic                    log_ready_i,
+    output err_rec_t                log_rec_o,
+    output logic     [LogDropW-1:0] log_drop_o
 );
 
   lntl_event_if events ();

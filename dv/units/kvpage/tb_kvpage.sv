@@ -48,15 +48,15 @@ module tb_kvpage
     output logic idle,
 
     // EVENTS
-    output logic [Events-1:0] ev_inc,
-    output logic              ev_log_valid,
-    input  logic              ev_log_ready,
-    output logic [       3:0] ev_kind,
-    output logic [       1:0] ev_layer,
-    output logic [      12:0] ev_where,
-    output logic [       1:0] ev_word,
-    output logic [  SeqW-1:0] ev_seq,
-    output logic              ev_log_drop,
+    output logic [  Events-1:0] ev_inc,
+    output logic                ev_log_valid,
+    input  logic                ev_log_ready,
+    output logic [         3:0] ev_kind,
+    output logic [         1:0] ev_layer,
+    output logic [        12:0] ev_where,
+    output logic [         1:0] ev_word,
+    output logic [    SeqW-1:0] ev_seq,
+    output logic [LogDropW-1:0] ev_log_drop,
 
     // RAM ACCESS, K BANKS THEN V BANKS
     output logic [2*KvBanks-1:0] ram_req,

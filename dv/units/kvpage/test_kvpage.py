@@ -170,8 +170,7 @@ class KvBench:
                 self.records.append((kind, read_int(dut.ev_layer), read_int(dut.ev_seq), read_int(dut.ev_word)))
                 self.full_records.append(
                     (kind, read_int(dut.ev_layer), read_int(dut.ev_where), read_int(dut.ev_word), read_int(dut.ev_seq)))
-            if read_int(dut.ev_log_drop):
-                self.log_drops += 1
+            self.log_drops += read_int(dut.ev_log_drop)
 
     def check_ram(self, req, we_all, addr_all):
         """Checks the RAM accesses of one cycle against the page state of the model."""
