@@ -715,12 +715,39 @@ with an empty log both read as 0 and nothing is removed.
    * - DEADLINE
      - microprogram step in progress when the deadline expired
 
-A unit holds one record until the log takes it. A record that meets a full
-log is discarded, and a record that a unit cannot hold because its previous
-one still waits is lost in the unit. LOG_LOST counts both. It shows a loss one
-cycle later than an event counter shows its event, because the losses are
-registered ahead of its adder, and a write clears only what it shows. The
-event counters count every event whether or not its record was kept.
+A unit holds one record until the log takes it. A record that meets a full log
+is discarded, and a record that a unit cannot hold because its previous one
+still waits is lost in the unit. LOG_LOST counts every record lost either way,
+however many are lost in one cycle. The event counters count every event
+whether or not its record was kept, so the records read plus those still in
+the log plus LOG_LOST equal the sum of the counters while none of them has
+saturated or been cleared. The exception is a push lost at the full event
+queue of the KV cache (KV cache, Events), whose records count in LOG_LOST
+although no counter sees its events. LOG_LOST shows a loss one cycle later
+than an event counter shows its event, because the losses are registered ahead
+of its adder, and a write clears only what it shows.
+
+Each unit reports to the log over ``lntl_event_if``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Signal
+     - Bits
+     - Meaning
+   * - ``inc``
+     - 16
+     - one-cycle pulse per event kind k
+   * - ``log_valid``, ``log_ready``
+     - 1
+     - the unit holds a record, the log takes it
+   * - ``log_rec``
+     - 37
+     - the record, fields as in LOG_DATA0 and LOG_DATA1
+   * - ``log_drop``
+     - 3
+     - records the unit lost in the cycle, 0 to 7
 
 Reset
 -----

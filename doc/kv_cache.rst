@@ -173,9 +173,10 @@ Every line result, write-back result and retirement pushes one entry into
 the event queue (16 entries). The queue emits one event a cycle, word by word,
 as an ``events.inc`` pulse and a log record (layer, ``where = {page, line}``,
 word, frame sequence number). A record that meets a pending one which csr has
-not taken is lost and pulses ``log_drop``. The players stop reading while the
-queue holds more than ten entries, so pass results can always be queued. A
-push into a full queue is lost with its events and pulses ``log_drop``.
+not taken is lost and counted on ``log_drop``. The players stop reading while
+the queue holds more than ten entries, so pass results can always be queued. A
+push into a full queue is lost with its events. No counter sees them, but
+``log_drop`` counts their records, so LOG_LOST still shows the loss.
 
 Frame-end work
 --------------

@@ -272,4 +272,5 @@ carry layer 0, ``where`` = line, ``word`` = word index, and ``seq`` =
 Only one record is taken per cycle. The order is ``EvWUe``, ``EvWScrubUe``,
 ``EvAxiErr``, ``EvCrcFail``, ``EvWWbDrop``, ``EvWCe`` and ``EvStrayR``. Any
 other record of the same cycle, and a record that arrives while the pending
-one still waits, is lost and pulses ``events.log_drop``.
+one still waits, is lost. ``events.log_drop`` gives the number lost in the
+cycle, up to seven.
