@@ -11,7 +11,7 @@ UNIT_BENCHES := mac smax kvpage
 TOP_MODULES := test_top test_top_abort test_top_accuracy test_top_errors test_top_regs test_top_review \
                test_top_review_deadline test_top_weight_errors test_top_recovery_kv_early \
                test_top_recovery_kv_late test_top_recovery_reload test_top_recovery_deadline test_top_cover \
-               test_top_mutants test_top_review2
+               test_top_mutants test_top_review2 test_top_coverage
 # Under Verilator the top-level tests run on the block, with the clock driven from Python.
 TOP_BENCH := lntl_attn
 SIM_TOP_BENCH := lntl_attn_tb  # clock generated in the simulator, about twice as fast as from Python
@@ -19,7 +19,7 @@ COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
 
 .PHONY: flow-home ci formal mutants mutants-proofs lint lint-verilator lint-slang elab synth pnr gls coverage \
-        coverage-runs test test-model test-units test-top $(addprefix test-unit-,$(UNIT_BENCHES)) \
+        coverage-runs test test-model accuracy test-units test-top $(addprefix test-unit-,$(UNIT_BENCHES)) \
         $(addprefix test-top-,$(TOP_MODULES)) clean
 
 ci: lint test elab formal mutants coverage
@@ -69,10 +69,14 @@ gls: flow-home
 	$(GLS_CMD)
 
 # TESTS
-test: test-model test-units test-top
+test: test-model accuracy test-units test-top
 
 test-model:
 	$(PYTEST) dv/model/tests
+
+# model-level mask error against float32, failing above the target
+accuracy:
+	python3 dv/model/accuracy.py
 
 test-units: $(addprefix test-unit-,$(UNIT_BENCHES))
 
