@@ -457,8 +457,9 @@ points that no other test reaches.
 
 The 32-bit counts of LOG_LOST and COUNT[k] cannot be carried to their top from
 the ports, because 2^32 events would take days of simulation. The tests of
-``dv/top/test_top_coverage.py`` therefore write a count 12 to 15 below the top (or
-just below bit 31) into the counter register through the simulator, in a cycle
+``dv/top/test_top_coverage.py`` therefore write a count 12 to 15 below the top
+(or just below bit 31) into a counter register, and 47 below the top into
+LOG_LOST, whose low part is five bits wide, through the simulator in a cycle
 with no event. Every later event comes from the ports, and each read is
 compared with the model's event count added to the preset and saturated at all
 ones, as the specification states.

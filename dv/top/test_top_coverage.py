@@ -24,6 +24,11 @@ NEAR_TOP = 0xFFFF_FFF0
 # steps of consecutive events from NEAR_TOP: below the top part, into it, within it,
 # exactly to all ones, the carry that saturates, and more events at all ones
 STEPS = (7, 1, 5, 2, 1, 6)
+# LOG_LOST takes larger steps, so its top part, where only the low bits add, is wider
+LOST_LOW_BITS = 5
+LOST_TOP_PART = ALL_ONES + 1 - (1 << LOST_LOW_BITS)
+LOST_NEAR_TOP = LOST_TOP_PART - 16
+LOST_STEPS = (15, 1, (1 << LOST_LOW_BITS) - 3, 2, 1, 6)
 
 
 # HELPERS
@@ -93,18 +98,18 @@ async def lost_count_saturation(dut):
     await env.write("LOG_LOST", 0)
     assert await env.read("LOG_LOST") == 0
 
-    await preset(env, lost, NEAR_TOP)
+    await preset(env, lost, LOST_NEAR_TOP)
     base = model_records(env)
     got = await env.read("LOG_LOST")
-    assert got == NEAR_TOP, f"LOG_LOST {got:#x} after the preset to {NEAR_TOP:#x}"
+    assert got == LOST_NEAR_TOP, f"LOG_LOST {got:#x} after the preset to {LOST_NEAR_TOP:#x}"
     seen = []
-    for step in STEPS:
+    for step in LOST_STEPS:
         await stray_burst(env, step)
-        expected = saturated(NEAR_TOP + model_records(env) - base)
+        expected = saturated(LOST_NEAR_TOP + model_records(env) - base)
         got = await env.read("LOG_LOST")
         seen.append(got)
         assert got == expected, f"LOG_LOST {got:#x}, expected {expected:#x} (saturating), after {seen}"
-    env.log.info("LOG_LOST from %#x: %s", NEAR_TOP, [hex(value) for value in seen])
+    env.log.info("LOG_LOST from %#x: %s", LOST_NEAR_TOP, [hex(value) for value in seen])
 
     # any write clears, and the count then carries out of its low bits again
     await env.write("LOG_LOST", 0x1234_5678)
