@@ -176,7 +176,8 @@ word, frame sequence number). A record that meets a pending one which csr has
 not taken is lost and counted on ``log_drop``. The players stop reading while
 the queue holds more than ten entries, so pass results can always be queued. A
 push into a full queue is lost with its events. No counter sees them, but
-``log_drop`` counts their records, so LOG_LOST still shows the loss.
+``log_drop`` counts their records, so LOG_LOST still shows the loss. The
+checker asserts in simulation that no push meets a full queue.
 
 Frame-end work
 --------------
