@@ -10,6 +10,7 @@ package lntl_pkg;
   localparam int unsigned FfnDim = 128;
   localparam int unsigned Layers = 4;
   localparam int unsigned Lanes = 16;
+  localparam int unsigned NetIndexW = 6;  // row or band of a NetDim vector
 
   // LNS8 FORMAT
   localparam int unsigned CodeW = 8;
@@ -63,12 +64,26 @@ package lntl_pkg;
   localparam int unsigned WindowPages = 8;  // open page and seven before it
   localparam int unsigned SeqW = 16;
   localparam int unsigned DeadlineW = 20;
-  localparam int unsigned AxiIdW = 4;
 
   typedef logic [EccLineW-1:0] ecc_line_t;
   typedef logic [WgtLineW-1:0] wgt_line_t;
   typedef logic [KvPageW-1:0] page_t;
   typedef logic [SeqW-1:0] seq_t;
+
+  // BUS PORTS
+  localparam int unsigned AxiIdW = 4;
+  localparam int unsigned AxiAddrW = 32;
+  localparam int unsigned AxiDataW = 64;
+  localparam int unsigned AxiLenW = 8;
+  localparam int unsigned AxiSizeW = 3;
+  localparam int unsigned AxiBurstW = 2;
+  localparam int unsigned AxiCacheW = 4;
+  localparam int unsigned AxiProtW = 3;
+  localparam int unsigned AxiRespW = 2;
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbDataW = 32;
+  localparam int unsigned ApbStrbW = 4;
+  localparam int unsigned ApbProtW = 3;
 
   // WEIGHT IMAGE LAYOUT (line numbers)
   localparam int unsigned MatLines = 128;  // 64x64 bytes
@@ -105,7 +120,7 @@ package lntl_pkg;
   } mac_mode_e;
 
   typedef struct packed {
-    mac_mode_e mode;
+    mac_mode_e  mode;
     logic [1:0] head;
   } mac_cmd_t;
 
@@ -207,7 +222,7 @@ package lntl_pkg;
     logic signed [4:0] whole;
     logic [4:0] drop;
     whole = {exp[ExpW-1], exp[ExpW-1:3]};
-    drop = 5'(-whole);
+    drop  = 5'(-whole);
     if (!whole[4]) begin
       mag = AccW'(EXP_TABLE[exp[2:0]]) << whole[3:0];
     end else begin
