@@ -6,48 +6,48 @@ module lntl_attn
     input logic rst_ni,
 
     // FEATURE STREAM
-    input  logic [127:0] s_axis_feat_tdata,
-    input  logic [ 15:0] s_axis_feat_tuser,
-    input  logic         s_axis_feat_tlast,
-    input  logic         s_axis_feat_tvalid,
-    output logic         s_axis_feat_tready,
+    input  logic [SliceW-1:0] s_axis_feat_tdata,
+    input  logic [  SeqW-1:0] s_axis_feat_tuser,
+    input  logic              s_axis_feat_tlast,
+    input  logic              s_axis_feat_tvalid,
+    output logic              s_axis_feat_tready,
 
     // MASK STREAM
-    output logic [127:0] m_axis_mask_tdata,
-    output logic [ 16:0] m_axis_mask_tuser,
-    output logic         m_axis_mask_tlast,
-    output logic         m_axis_mask_tvalid,
-    input  logic         m_axis_mask_tready,
+    output logic [SliceW-1:0] m_axis_mask_tdata,
+    output logic [    SeqW:0] m_axis_mask_tuser,
+    output logic              m_axis_mask_tlast,
+    output logic              m_axis_mask_tvalid,
+    input  logic              m_axis_mask_tready,
 
     // WEIGHT LOAD, AXI4 READ
-    output logic [AxiIdW-1:0] m_axi_arid,
-    output logic [      31:0] m_axi_araddr,
-    output logic [       7:0] m_axi_arlen,
-    output logic [       2:0] m_axi_arsize,
-    output logic [       1:0] m_axi_arburst,
-    output logic [       3:0] m_axi_arcache,
-    output logic [       2:0] m_axi_arprot,
-    output logic              m_axi_arvalid,
-    input  logic              m_axi_arready,
-    input  logic [AxiIdW-1:0] m_axi_rid,
-    input  logic [      63:0] m_axi_rdata,
-    input  logic [       1:0] m_axi_rresp,
-    input  logic              m_axi_rlast,
-    input  logic              m_axi_rvalid,
-    output logic              m_axi_rready,
+    output logic [   AxiIdW-1:0] m_axi_arid,
+    output logic [ AxiAddrW-1:0] m_axi_araddr,
+    output logic [  AxiLenW-1:0] m_axi_arlen,
+    output logic [ AxiSizeW-1:0] m_axi_arsize,
+    output logic [AxiBurstW-1:0] m_axi_arburst,
+    output logic [AxiCacheW-1:0] m_axi_arcache,
+    output logic [ AxiProtW-1:0] m_axi_arprot,
+    output logic                 m_axi_arvalid,
+    input  logic                 m_axi_arready,
+    input  logic [   AxiIdW-1:0] m_axi_rid,
+    input  logic [ AxiDataW-1:0] m_axi_rdata,
+    input  logic [ AxiRespW-1:0] m_axi_rresp,
+    input  logic                 m_axi_rlast,
+    input  logic                 m_axi_rvalid,
+    output logic                 m_axi_rready,
 
     // CONTROL, APB4
-    input  logic        s_apb_psel,
-    input  logic        s_apb_penable,
-    input  logic        s_apb_pwrite,
-    input  logic [11:0] s_apb_paddr,
-    input  logic [31:0] s_apb_pwdata,
-    input  logic [ 3:0] s_apb_pstrb,
-    input  logic [ 2:0] s_apb_pprot,
-    output logic [31:0] s_apb_prdata,
-    output logic        s_apb_pready,
-    output logic        s_apb_pslverr,
-    output logic        irq_o
+    input  logic                s_apb_psel,
+    input  logic                s_apb_penable,
+    input  logic                s_apb_pwrite,
+    input  logic [ApbAddrW-1:0] s_apb_paddr,
+    input  logic [ApbDataW-1:0] s_apb_pwdata,
+    input  logic [ApbStrbW-1:0] s_apb_pstrb,
+    input  logic [ApbProtW-1:0] s_apb_pprot,
+    output logic [ApbDataW-1:0] s_apb_prdata,
+    output logic                s_apb_pready,
+    output logic                s_apb_pslverr,
+    output logic                irq_o
 );
 
   // UNIT LINKS
@@ -84,35 +84,35 @@ module lntl_attn
 
   // INTAKE
   lntl_ingress u_ingress (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .s_axis_tdata  (s_axis_feat_tdata),
-      .s_axis_tuser  (s_axis_feat_tuser),
-      .s_axis_tlast  (s_axis_feat_tlast),
-      .s_axis_tvalid (s_axis_feat_tvalid),
-      .s_axis_tready (s_axis_feat_tready),
-      .frame         (frame),
-      .regs          (regs),
-      .events        (ev_ingress)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .s_axis_tdata (s_axis_feat_tdata),
+      .s_axis_tuser (s_axis_feat_tuser),
+      .s_axis_tlast (s_axis_feat_tlast),
+      .s_axis_tvalid(s_axis_feat_tvalid),
+      .s_axis_tready(s_axis_feat_tready),
+      .frame        (frame),
+      .regs         (regs),
+      .events       (ev_ingress)
   );
 
   // SEQUENCER
   lntl_seq u_seq (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .frame      (frame),
-      .post_ctl   (post_ctl),
-      .mac_cmd    (mac_cmd),
-      .wgt_cmd    (wgt_cmd),
-      .kv_cmd     (kv_cmd),
-      .wgt_ctl    (wgt_ctl),
-      .abort_mac  (abort_mac),
-      .abort_smax (abort_smax),
-      .abort_kv   (abort_kv),
-      .abort_wmem (abort_wmem),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .frame       (frame),
+      .post_ctl    (post_ctl),
+      .mac_cmd     (mac_cmd),
+      .wgt_cmd     (wgt_cmd),
+      .kv_cmd      (kv_cmd),
+      .wgt_ctl     (wgt_ctl),
+      .abort_mac   (abort_mac),
+      .abort_smax  (abort_smax),
+      .abort_kv    (abort_kv),
+      .abort_wmem  (abort_wmem),
       .mac_active_i(mac_active),
-      .regs       (regs),
-      .events     (ev_seq)
+      .regs        (regs),
+      .events      (ev_seq)
   );
 
   // DATAPATH
@@ -140,21 +140,21 @@ module lntl_attn
   );
 
   lntl_post u_post (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .ctl               (post_ctl),
-      .feat              (frame),
-      .act               (act),
-      .q_vec_o           (q_vec),
-      .proj              (proj),
-      .gain              (wgt_post),
-      .ovec              (ovec),
-      .kvwr              (kvwr),
-      .m_axis_tdata      (m_axis_mask_tdata),
-      .m_axis_tuser      (m_axis_mask_tuser),
-      .m_axis_tlast      (m_axis_mask_tlast),
-      .m_axis_tvalid     (m_axis_mask_tvalid),
-      .m_axis_tready     (m_axis_mask_tready)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ctl          (post_ctl),
+      .feat         (frame),
+      .act          (act),
+      .q_vec_o      (q_vec),
+      .proj         (proj),
+      .gain         (wgt_post),
+      .ovec         (ovec),
+      .kvwr         (kvwr),
+      .m_axis_tdata (m_axis_mask_tdata),
+      .m_axis_tuser (m_axis_mask_tuser),
+      .m_axis_tlast (m_axis_mask_tlast),
+      .m_axis_tvalid(m_axis_mask_tvalid),
+      .m_axis_tready(m_axis_mask_tready)
   );
 
   // MEMORIES
@@ -198,24 +198,24 @@ module lntl_attn
 
   // REGISTERS
   lntl_csr u_csr (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .psel        (s_apb_psel),
-      .penable     (s_apb_penable),
-      .pwrite      (s_apb_pwrite),
-      .paddr       (s_apb_paddr),
-      .pwdata      (s_apb_pwdata),
-      .pstrb       (s_apb_pstrb),
-      .pprot       (s_apb_pprot),
-      .prdata      (s_apb_prdata),
-      .pready      (s_apb_pready),
-      .pslverr     (s_apb_pslverr),
-      .regs        (regs),
-      .ev_ingress  (ev_ingress),
-      .ev_seq      (ev_seq),
-      .ev_kv       (ev_kv),
-      .ev_wmem     (ev_wmem),
-      .irq_o       (irq_o)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .psel      (s_apb_psel),
+      .penable   (s_apb_penable),
+      .pwrite    (s_apb_pwrite),
+      .paddr     (s_apb_paddr),
+      .pwdata    (s_apb_pwdata),
+      .pstrb     (s_apb_pstrb),
+      .pprot     (s_apb_pprot),
+      .prdata    (s_apb_prdata),
+      .pready    (s_apb_pready),
+      .pslverr   (s_apb_pslverr),
+      .regs      (regs),
+      .ev_ingress(ev_ingress),
+      .ev_seq    (ev_seq),
+      .ev_kv     (ev_kv),
+      .ev_wmem   (ev_wmem),
+      .irq_o     (irq_o)
   );
 
 endmodule
