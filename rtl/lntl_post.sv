@@ -23,11 +23,13 @@ module lntl_post
 );
 
   localparam int unsigned ActDepth = 2;
+  localparam int unsigned ActCountW = $clog2(ActDepth + 1);
   localparam int unsigned DestDepth = 4;
-  localparam int unsigned DestPtrW = 2;
-  localparam int unsigned SliceIdxW = 3;
-  localparam logic [SliceIdxW-1:0] LastSliceVec = 3'(NetDim / Lanes - 1);
-  localparam logic [SliceIdxW-1:0] LastSliceFfn = 3'(FfnDim / Lanes - 1);
+  localparam int unsigned DestPtrW = $clog2(DestDepth);
+  localparam int unsigned DestCountW = $clog2(DestDepth + 1);
+  localparam int unsigned SliceIdxW = $clog2(FfnDim / Lanes);
+  localparam logic [SliceIdxW-1:0] LastSliceVec = SliceIdxW'(NetDim / Lanes - 1);
+  localparam logic [SliceIdxW-1:0] LastSliceFfn = SliceIdxW'(FfnDim / Lanes - 1);
 
   // VECTORS
   vec_t f_q;
@@ -48,15 +50,15 @@ module lntl_post
 
   // COMMANDS
   logic cmd_fire;
-  logic [1:0] act_count_q;
-  logic [2:0] dest_count_q;
+  logic [ActCountW-1:0] act_count_q;
+  logic [DestCountW-1:0] dest_count_q;
   logic norm_ready;
   logic kvwr_pending_q;
 
   always_comb begin
     unique case (ctl.cmd.op)
-      PostAct:  ctl.cmd_ready = act_count_q != 2'(ActDepth);
-      PostDest: ctl.cmd_ready = dest_count_q != 3'(DestDepth);
+      PostAct:  ctl.cmd_ready = act_count_q != ActCountW'(ActDepth);
+      PostDest: ctl.cmd_ready = dest_count_q != DestCountW'(DestDepth);
       PostNorm: ctl.cmd_ready = norm_ready;
       PostKvwr: ctl.cmd_ready = !kvwr_pending_q;
       default:  ctl.cmd_ready = 1'b1;
@@ -110,7 +112,7 @@ module lntl_post
       slice_q <= '0;
       act_row_q <= '0;
     end else begin
-      act_count_q <= act_count_q + 2'(act_push) - 2'(act_pop);
+      act_count_q <= act_count_q + ActCountW'(act_push) - ActCountW'(act_pop);
       if (act_push) begin
         act_write_q <= !act_write_q;
       end
@@ -162,7 +164,7 @@ module lntl_post
       dest_row_q <= '0;
       result_done_q <= '0;
     end else begin
-      dest_count_q <= dest_count_q + 3'(dest_push) - 3'(result_end);
+      dest_count_q <= dest_count_q + DestCountW'(dest_push) - DestCountW'(result_end);
       if (dest_push) begin
         dest_write_q <= dest_write_q + 1'b1;
       end
@@ -189,9 +191,9 @@ module lntl_post
   always_ff @(posedge clk_i) begin
     if (result) begin
       unique case (dest)
-        DestQ:   q_q[dest_row_q[5:0]*CodeW+:CodeW] <= proj.code;
-        DestK:   k_q[dest_row_q[5:0]*CodeW+:CodeW] <= proj.code;
-        DestV:   v_q[dest_row_q[5:0]*CodeW+:CodeW] <= proj.code;
+        DestQ:   q_q[dest_row_q[NetIndexW-1:0]*CodeW+:CodeW] <= proj.code;
+        DestK:   k_q[dest_row_q[NetIndexW-1:0]*CodeW+:CodeW] <= proj.code;
+        DestV:   v_q[dest_row_q[NetIndexW-1:0]*CodeW+:CodeW] <= proj.code;
         DestU:   u_q[dest_row_q*CodeW+:CodeW] <= (proj.sum > 0) ? proj.code : CodeZero;
         default: ;
       endcase
@@ -209,7 +211,7 @@ module lntl_post
       .abort_i       (ctl.frame_abort),
       .result_valid_i(result && (dest == DestXSet || dest == DestXAdd)),
       .result_add_i  (dest == DestXAdd),
-      .result_row_i  (dest_row_q[5:0]),
+      .result_row_i  (dest_row_q[NetIndexW-1:0]),
       .result_sum_i  (proj.sum),
       .result_last_i (proj.fin),
       .gain          (gain),
@@ -281,7 +283,7 @@ module lntl_post
       .reserve_seq_i(ctl.seq),
       .slot_free_o  (ctl.slot_free),
       .z_valid_i    (result && dest == DestZ),
-      .z_row_i      (dest_row_q[5:0]),
+      .z_row_i      (dest_row_q[NetIndexW-1:0]),
       .z_sum_i      (proj.sum),
       .start_i      (mask_start),
       .fallback_i   (ctl.cmd.fallback),

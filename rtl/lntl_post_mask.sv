@@ -11,9 +11,9 @@ module lntl_post_mask
     input  seq_t reserve_seq_i,
     output logic slot_free_o,
 
-    input logic       z_valid_i,
-    input logic [5:0] z_row_i,
-    input acc_t       z_sum_i,
+    input logic                 z_valid_i,
+    input logic [NetIndexW-1:0] z_row_i,
+    input acc_t                 z_sum_i,
 
     input logic             start_i,
     input logic             fallback_i,
@@ -78,7 +78,7 @@ module lntl_post_mask
 
   // NETWORK CODES
   logic z_valid_q;
-  logic [5:0] z_row_q;
+  logic [NetIndexW-1:0] z_row_q;
   acc_t z_sum_q;
   mask_code_t net_q[NetDim];
 

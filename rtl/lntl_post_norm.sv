@@ -7,11 +7,11 @@ module lntl_post_norm
     input logic rst_ni,
     input logic abort_i,
 
-    input logic       result_valid_i,
-    input logic       result_add_i,
-    input logic [5:0] result_row_i,
-    input acc_t       result_sum_i,
-    input logic       result_last_i,
+    input logic                 result_valid_i,
+    input logic                 result_add_i,
+    input logic [NetIndexW-1:0] result_row_i,
+    input acc_t                 result_sum_i,
+    input logic                 result_last_i,
 
     lntl_slice_if.sink gain,
 
@@ -23,14 +23,14 @@ module lntl_post_norm
     output vec_t h_o
 );
 
-  localparam int unsigned RowIdxW = 6;
   localparam int unsigned GroupW = 2;
   localparam int unsigned Groups = NetDim / Lanes;
   localparam int unsigned TermW = 17;
   localparam int unsigned TotalW = 24;
   localparam int unsigned Exp2W = 13;  // doubled exponents and their sums
+  localparam int unsigned MeanSquareBias = 8 * (FracBits + $clog2(NetDim));  // 176 eighths
 
-  typedef logic [RowIdxW-1:0] row_idx_t;
+  typedef logic [NetIndexW-1:0] row_idx_t;
   typedef logic signed [Exp2W-1:0] exp2_t;
 
   typedef enum logic [2:0] {
@@ -314,7 +314,7 @@ module lntl_post_norm
     if (state_q == NormLead) begin
       total_lead_q <= lead_one(32'(total_q));
       total_mant_q <= mantissa(32'(total_q), lead_one(32'(total_q)));
-      top_bias_q   <= exp2_t'(top_q) * 2 - exp2_t'(176);
+      top_bias_q   <= exp2_t'(top_q) * 2 - exp2_t'(MeanSquareBias);
     end
     if (state_q == NormScale) begin
       rms2_q <= exp2_t'({total_lead_q, 3'b000}) + exp2_t'(round_frac(total_mant_q)) + top_bias_q;
