@@ -16,7 +16,7 @@
 #define LNTL_LOG_COUNT                   0x080u  /* RO */
 #define LNTL_LOG_DATA0                   0x084u  /* RO */
 #define LNTL_LOG_DATA1                   0x088u  /* RO, a read pops the record */
-#define LNTL_LOG_LOST                    0x08Cu  /* RW, a write clears */
+#define LNTL_LOG_LOST                    0x08Cu  /* WC, any write clears */
 #define LNTL_LAT_LAST                    0x0C0u  /* RO */
 #define LNTL_LAT_WORST                   0x0C4u  /* RO */
 #define LNTL_MAC_BUSY                    0x0C8u  /* RO */
