@@ -184,9 +184,9 @@ held for every beat of the frame.
 Ingress keeps two frame buffers and takes one beat a cycle while a buffer is
 free. The sequencer takes a buffered frame when the output has a free mask
 slot, so a stalled mask stream backs up into the frame buffers and then into
-TREADY. A one-beat input stage sits ahead of the buffers. While both buffers
-are full the stage still takes one beat, which it holds until a buffer frees,
-and TREADY is low from the cycle after that beat. A beat whose TUSER ends a
+TREADY. A one-beat input stage sits ahead of the buffers. TREADY is low while
+both buffers are full, and a beat that entered the stage before then is held
+there until a buffer frees. A beat whose TUSER ends a
 frame early, or ends the dropping of extra beats, costs one more cycle in
 which TREADY is low. TREADY never depends on TVALID, TDATA or TUSER in the
 same cycle.
@@ -532,9 +532,9 @@ Interrupt
 ~~~~~~~~~
 
 A source sets its IRQ_STATUS bit, which stays set until software writes a one
-to it. ``irq_o`` is the OR of IRQ_STATUS and IRQ_ENABLE bit by bit. It is
-driven from the status and enable flops and is high from the cycle after an
-enabled bit is set.
+to it. ``irq_o`` is the OR of the bitwise AND of IRQ_STATUS and IRQ_ENABLE.
+It is driven from the status and enable flops and is high from the cycle after
+an enabled bit is set.
 
 .. list-table::
    :header-rows: 1
