@@ -7,7 +7,8 @@ through it and reported faults they could show. A second reading of the plan
 added four cases (S1 to S4). Readings of the RTL against the specification
 added four more (D1 to D4), which changed the specification, and a reading of
 the abort path added D5. D6 was found by synthesis and D7 by the latency of
-an expired frame. Every row names the tests and proofs that reach
+an expired frame. A last reading of the RTL against the interface notes added
+D8 to D10, and the deadline boundary test added D11. Every row names the tests and proofs that reach
 the case. Where part of a case is known to be untested, the row says so. The
 status of each test is in the known-issues list of the README.
 
@@ -240,3 +241,43 @@ status of each test is in the known-issues list of the README.
        near 17,012 cycles.
      - ``test_top_abort`` (last mask beat DEADLINE + 12 cycles after the last
        input beat); ``test_top_regs`` (reset value)
+   * - D8
+     - LOG_LOST counted one lost record a cycle per unit. When a dropped
+       weight write-back, its corrected word and a stray R beat met in one
+       cycle, two records were lost and one was counted, so the records kept
+       plus LOG_LOST fell short of the event counters.
+     - medium
+     - ``log_drop`` carries the number of records a unit lost in the cycle
+       (up to seven in the weight store), and the log adds the counts. The
+       intake's queue of pending drop pulses is gone.
+     - ``test_top_review2.weight_records_three_in_one_cycle``;
+       ``test_top_coverage.lost_count_saturation``
+   * - D9
+     - The KV event queue relied on three unchecked rules: no push meets a
+       full queue, at most one event source a cycle, and a dropped
+       write-back arrives with a result. A break would lose events from the
+       counters without a trace.
+     - low
+     - No RTL change. The KV cache checker asserts all three in every
+       simulation. They are not proved.
+     - ``lntl_kvpage_chk`` (``a_event_push_room``, ``a_event_sources_apart``,
+       ``a_writeback_drop_carried``) in every top-level module
+   * - D10
+     - The interface notes said the intake takes one more beat with both
+       buffers full, and that ``irq_o`` is the OR of IRQ_STATUS and
+       IRQ_ENABLE. The register header gave LOG_LOST as RW.
+     - low
+     - The notes now say TREADY is low while both buffers are full and that
+       ``irq_o`` is the OR of the enabled status bits. The header gives WC.
+     - ``test_top_regs.intake_buffer``; ``test_top_regs.interrupts``
+   * - D11
+     - The frame-control notes gave the pages in use as the only cause of a
+       one-cycle change in frame length. The same frame from the same state
+       also changes by a cycle with the parity of its last input beat, so a
+       deadline test that measured one frame and aborted another did not
+       test the boundary.
+     - low
+     - The notes name both causes. The boundary test repeats one frame from
+       reset for its measurement, its abort at DEADLINE - 1 and its commit at
+       DEADLINE.
+     - ``test_top_mutants.deadline_boundary_from_reset`` (kills mutant 28)
