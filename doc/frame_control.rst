@@ -187,7 +187,10 @@ was in bypass (saturating at 8) and passes the count k with each network mask
 command. Post then clamps every band to within 8 - k codes of the network
 code, starting from the last output. From k = 8 on the network code passes
 unchanged. The counter is cleared in every cycle the engine is in bypass, so
-the first network frame after a reload has k = 1.
+the first network frame after a reload has k = 1. The sequencer sets k at
+dispatch and holds it through the frame, and post registers the reach 8 - k
+a cycle before the mask command, so k must not change in the command cycle.
+The post checker asserts this.
 
 Performance counters
 --------------------

@@ -52,15 +52,13 @@ module lntl_post_mask
   // The fade-in window opens by one code per frame after bypass, and from the
   // eighth network frame on the network code passes unchanged.
   function automatic mask_code_t fade_in(mask_code_t previous, mask_code_t network,
-                                         logic [FadeW-1:0] frame_index);
-    wide_code_t reach;
+                                         wide_code_t reach, logic full);
     wide_code_t low;
     wide_code_t high;
     wide_code_t result;
-    if (frame_index >= FadeFull) begin
+    if (full) begin
       return network;
     end
-    reach = wide_code_t'(FadeFull) - wide_code_t'({1'b0, frame_index});
     low = wide_code_t'(network) - reach;
     high = wide_code_t'(network) + reach;
     result = (wide_code_t'(previous) < high) ? wide_code_t'(previous) : high;
@@ -95,6 +93,23 @@ module lntl_post_mask
     z_sum_q <= z_sum_i;
     if (z_valid_q) begin
       net_q[z_row_q] <= sigmoid_code(z_sum_q);
+    end
+  end
+
+  // FADE-IN REACH
+  // The sequencer sets the fade index at dispatch, long before the mask command, so the reach
+  // is taken one cycle early. This keeps the subtraction and its fan-out to every band off
+  // the slot write path.
+  wide_code_t fade_reach_q;
+  logic fade_full_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fade_reach_q <= '0;
+      fade_full_q  <= 1'b1;
+    end else begin
+      fade_reach_q <= wide_code_t'(FadeFull) - wide_code_t'({1'b0, fade_i});
+      fade_full_q  <= fade_i >= FadeFull;
     end
   end
 
@@ -148,7 +163,7 @@ module lntl_post_mask
       slot_fallback_q[reserved_q] <= fallback_i;
       for (int b = 0; b < NetDim; b++) begin
         slot_code_q[reserved_q][b] <= fallback_i ? bypass_step(last_q[b]) :
-            fade_in(last_q[b], net_q[b], fade_i);
+            fade_in(last_q[b], net_q[b], fade_reach_q, fade_full_q);
       end
     end
   end

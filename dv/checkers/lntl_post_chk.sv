@@ -149,6 +149,12 @@ module lntl_post_chk
       cmd_valid && cmd.op == PostMask |-> cmd.fallback || (cmd.fade >= 4'd1 && cmd.fade <= FadeFull))
   else $error("network mask with a fade index outside 1 to 8");
 
+  // The mask unit takes the fade reach from the cycle before the command.
+  a_fade_settled :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      cmd_valid && cmd_ready && cmd.op == PostMask && !cmd.fallback |-> $stable(cmd.fade))
+  else $error("fade index changed in the cycle of a network mask command");
+
   a_act_rows :
   assert property (@(posedge clk_i) disable iff (!checks_on)
       cmd_valid && cmd.op == PostAct |-> cmd.last_row == 7'd63 ||
