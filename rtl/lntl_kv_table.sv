@@ -112,8 +112,17 @@ module lntl_kv_table
   assign count = count_q[layer_q];
   assign head_page = closed_page_q[layer_q][0];
 
-  // a closed page leaves the window once it is WindowLen logical pages old
-  assign head_out = LogicalW'(frame_logical - closed_logical_q[layer_q][0]) >= LogicalW'(WindowLen);
+  // A closed page leaves the window once it is WindowLen logical pages old. The age is found
+  // for every layer and then picked, which keeps the layer select ahead of the subtraction off
+  // the release path.
+  logic [NumLayers-1:0] head_out_layer;
+
+  for (genvar l = 0; l < NumLayers; l++) begin : g_head_out
+    assign head_out_layer[l] = LogicalW'(frame_logical - closed_logical_q[l][0]) >=
+        LogicalW'(WindowLen);
+  end
+
+  assign head_out = head_out_layer[layer_q];
   assign ping_out = LogicalW'(frame_logical - open_logical_q) >= LogicalW'(WindowLen);
 
   // LOWEST-FREE PICKER
