@@ -8,7 +8,8 @@ added four cases (S1 to S4). Readings of the RTL against the specification
 added four more (D1 to D4), which changed the specification, and a reading of
 the abort path added D5. D6 was found by synthesis and D7 by the latency of
 an expired frame. A last reading of the RTL against the interface notes added
-D8 to D10, and the deadline boundary test added D11. Every row names the tests and proofs that reach
+D8 to D10, the deadline boundary test added D11, and synthesis of the final
+RTL added D12. Every row names the tests and proofs that reach
 the case. Where part of a case is known to be untested, the row says so. The
 status of each test is in the known-issues list of the README.
 
@@ -227,7 +228,7 @@ status of each test is in the known-issues list of the README.
        softmax sums each block from zero in carry-save form and merges it into
        the head sums over two half-width stages, with block ends at least three
        cycles apart. Latency and lane utilization were measured again.
-     - ``make synth`` (+71.4 ps with ideal clocks); ``make pnr``;
+     - ``make synth`` (+43.8 ps with ideal clocks, after D12); ``make pnr``;
        ``test_smax.test_short_blocks``; ``test_top.main`` (latency 11,482
        cycles, utilization 93.8%)
    * - D7
@@ -281,3 +282,17 @@ status of each test is in the known-issues list of the README.
        reset for its measurement, its abort at DEADLINE - 1 and its commit at
        DEADLINE.
      - ``test_top_mutants.deadline_boundary_from_reset`` (kills mutant 28)
+   * - D12
+     - With ideal clocks and no buffering, the fade-in of the mask unit missed
+       533 MHz by 84 ps: the reach 8 - k was formed from the sequencer's fade
+       index and fanned out to all 64 bands in the cycle of the mask command.
+       The KV table's release decision missed by 25 ps, because the layer
+       select sat ahead of the window-age subtraction.
+     - medium
+     - The mask unit registers the reach a cycle before the command, and the
+       post checker asserts that the fade index is stable in the command
+       cycle. The KV table subtracts for every layer and then selects. Both
+       changes were shown equivalent to the old RTL by ABC's ``dsec`` on the
+       KV table and by the tests and proofs of the mask slots.
+     - ``make synth`` (+43.8 ps with ideal clocks); ``make formal``;
+       ``test_top.main``; ``test_top_recovery_deadline``

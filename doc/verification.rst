@@ -511,10 +511,11 @@ The sign-off targets run outside the per-landing CI. For release 1.0 each ran
 once on the final RTL:
 
 - ``make synth``: the whole block at the slow corner and 533 MHz. Setup slack
-  was +71.4 ps with ideal clocks and no buffering and +52.0 ps by the
-  synthesis tool's layout estimate. This run used the constraints from before
-  the port delays moved to their virtual clock and hold got its own
-  uncertainty. Neither change touches the internal setup paths.
+  was +43.8 ps with ideal clocks and no buffering and +40.0 ps by the
+  synthesis tool's layout estimate. Two paths were moved in the RTL before
+  this run: the fade-in reach of the mask unit is registered a cycle ahead of
+  the mask command (it had missed by 84 ps), and the KV table finds the window
+  age of every layer before the layer select (it had missed by 25 ps).
 - ``make pnr``: synthesis, then layout of the whole block with its 56 RAM
   macros, no unit split off and no reduced size. Every net was routed with no
   router DRC violation and no slew, capacitance or fanout violation. Setup and
