@@ -291,8 +291,9 @@ status of each test is in the known-issues list of the README.
      - medium
      - The mask unit registers the reach a cycle before the command, and the
        post checker asserts that the fade index is stable in the command
-       cycle. The KV table subtracts for every layer and then selects. Both
-       changes were shown equivalent to the old RTL by ABC's ``dsec`` on the
-       KV table and by the tests and proofs of the mask slots.
+       cycle. The KV table subtracts for every layer and then selects, which
+       ABC's ``dsec`` showed equivalent to the old table. The mask change is
+       checked by the top-level tests, whose masks match the model
+       bit-exactly through every fade-in.
      - ``make synth`` (+43.8 ps with ideal clocks); ``make formal``;
        ``test_top.main``; ``test_top_recovery_deadline``
