@@ -294,6 +294,6 @@ status of each test is in the known-issues list of the README.
        cycle. The KV table subtracts for every layer and then selects, which
        ABC's ``dsec`` showed equivalent to the old table. The mask change is
        checked by the top-level tests, whose masks match the model
-       bit-exactly through every fade-in.
+       bit-exactly, the fade-in frames after each bypass included.
      - ``make synth`` (+43.8 ps with ideal clocks); ``make formal``;
        ``test_top.main``; ``test_top_recovery_deadline``
