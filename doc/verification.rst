@@ -306,8 +306,8 @@ flattens the unit under its bench top with ``dv/mutants/smax.ys``, once for
 each copy, with every register starting at zero and x bits tied to zero. ABC's
 sequential equivalence check (``dsec``) then compares the two AIGER files with
 register correspondence and induction, and the row passes only when ABC
-reports the networks equivalent. ``make mutants-proofs`` runs the proofs alone. Some rules of these proofs
-matter for reading them:
+reports the networks equivalent. ``make mutants-proofs`` runs the proofs
+alone. Some rules of these proofs matter for reading them:
 
 - Registers that differ between the two designs, and the nets that carry the
   difference, are left unmatched. The partitions that hold them are pinned to
@@ -337,20 +337,10 @@ At most two survivors may be waived, each with its reason in
 Mutant results
 ~~~~~~~~~~~~~~
 
-One run of ``make mutants`` on three jobs (``MUTANT_JOBS=3``), on a shared
-machine under heavy load, gave the results below. It took 2,047 s of wall time
-and 6,119 s of runs. Five proofs failed or broke in that run because of their
-configurations, which were then changed. Those five rows were run again alone
-with the configurations now committed, and their outcomes are in the table.
-After a later merge changed ``lntl_smax.sv``, ``lntl_lns8_log.sv``,
-``lntl_mac.sv`` and ``lntl_csr.sv``, the test rows on those files and the
-register proof (21) were run again. The player and loader rows (44, 51) and
-the three softmax proofs (5, 53, 58) were then run alone with
-``run.py --ids 5,53,58,44,51`` on four jobs on the current sources. The player
-proof passed in 93 s and the loader miter in 21 s. The softmax proofs ran into
-the proof limit, then 15 minutes and now 20, on the pipelined softmax, so they are listed as
-known issues and their earlier passes hold for the softmax before that merge
-only.
+The ``make mutants`` run inside one local ``.ci/run`` on the final sources,
+on three jobs (``MUTANT_JOBS=3``) beside the other CI targets on eight cores,
+gave the results below. It took 1,057 s of wall time and 3,152 s of runs, and
+reported 58 rows passed, no known issue and no failure.
 
 .. list-table::
    :header-rows: 1
@@ -372,13 +362,12 @@ only.
    * - proved equivalent by a miter under k-induction
      - 1
      - 51
+   * - proved equivalent by ABC's ``dsec``
+     - 3
+     - 5, 53, 58 (softmax, 417 s, 108 s and 108 s)
    * - waived
      - 2
      - 36, 56
-   * - proof not finished, listed as a known issue
-     - 3
-     - 5, 53, 58 (softmax). They passed on the softmax before the pipelined
-       block sums only. They are not counted as equivalent.
    * - removed, line gone
      - 2
      - 40, 54
@@ -386,10 +375,13 @@ only.
      - 0
      -
 
-A last run of the whole ``make mutants`` on the final sources, on three jobs
-on the shared machine, took 2,455 s of wall time and 7,337 s of runs. It
-reported 54 rows passed (the two waived ones among them), the three softmax proofs as known issues after their
-time-out, the two waivers, and mutant 28 as a survivor.
+The softmax rows were proved by eqy before the softmax was pipelined. On the
+pipelined softmax eqy did not finish within the proof limit, so they moved to
+``dsec``. As a check of the method, a fault planted in a copy of the MAC's
+final add (the carry into the high half removed) was reported not equivalent
+in 132 s. The same fault in the softmax, and mutant 7, which a test kills,
+reached the 20-minute limit with no verdict, so ``dsec`` does not find every
+difference in the softmax in time. Only its "equivalent" verdict passes a row.
 
 Mutant 28 moves the watchdog expiry one cycle later. Its first test,
 ``deadline_one_cycle_short``, measures LAT_LAST on one flushed frame and
@@ -401,16 +393,7 @@ the mutant aborted that frame as well. The row now runs
 ``deadline_boundary_from_reset``, which repeats one frame from a reset of the
 block with the same stimulus to the cycle, checks that the frames before it
 and its last input beat repeat the measured run, and applies DEADLINE = L - 1
-and L to it. Row 28 alone (``run.py --ids 28``) was killed by it, and the
-test passes on the design. The rest of the table was not run again after this
-change.
-
-Our first runs also showed three faults of the earlier runner, now fixed. Its
-copy left out the register header, so every register-test row was killed by a
-missing file. Its cocotb filters matched test names as prefixes,
-so ``error_log`` also ran two other tests. Finding a moved line by its text
-alone would have put mutants 2 and 30 on the wrong one of several identical
-lines in ``lntl_csr.sv``.
+and L to it.
 
 Coverage
 --------
