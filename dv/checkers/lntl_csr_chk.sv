@@ -46,6 +46,7 @@ module lntl_csr_chk
 );
 
   localparam int unsigned LostIncW = $clog2(Units * (2 ** LogDropW - 1) + 2);
+  localparam int unsigned IncW = $clog2(Units + 1);
 
   logic [4:0] count_next;
   logic past_valid_q;  // the previous cycle was out of reset
@@ -155,7 +156,7 @@ module lntl_csr_chk
     else $error("counter %0d decreased without a write", k);
 
     a_high_flag :
-    assert property (@(posedge clk_i) disable iff (!checks_on) count_high[k] == &value[31:3])
+    assert property (@(posedge clk_i) disable iff (!checks_on) count_high[k] == &value[31:IncW])
     else $error("counter %0d saturation flag differs from its upper bits", k);
   end
 
