@@ -84,6 +84,19 @@ class TopEnv:
         for index in range(len(MODEL_EVENTS)):
             await self.apb.write(self.regs.get("LNTL_COUNT_BASE") + 4 * index, 0)
 
+    async def clear_errors(self, records_allowed=False):
+        """Empty the log, clear counters, IRQ_STATUS and LOG_LOST, and start the model's counts and log afresh."""
+        records = await self.drain_log()
+        assert records_allowed or not records, f"records before the injection: {records}"
+        await self.clear_counters()
+        await self.write("IRQ_STATUS", 0xFFFF_FFFF)
+        await self.write("LOG_LOST", 0)
+        self.board.settle()
+        for candidate in self.board.candidates:
+            for name in candidate.counters:
+                candidate.counters[name] = 0
+            candidate.log.clear()
+
     async def compare_counters(self, names=None, engine=None):
         """Counters in the registers against the model's; returns the differences."""
         engine = engine or self.board.engine

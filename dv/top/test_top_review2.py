@@ -18,18 +18,6 @@ def single(word):
     return [word_bit(word, 9)]
 
 
-async def clear_errors(env):
-    await env.drain_log()
-    await env.clear_counters()
-    await env.write("IRQ_STATUS", 0xFFFF_FFFF)
-    await env.write("LOG_LOST", 0)
-    env.board.settle()
-    for candidate in env.board.candidates:
-        for name in candidate.counters:
-            candidate.counters[name] = 0
-        candidate.log.clear()
-
-
 # LOST RECORDS
 @cocotb.test()
 async def weight_records_three_in_one_cycle(dut):
@@ -47,7 +35,7 @@ async def weight_records_three_in_one_cycle(dut):
         env.send_frame(seq, feat)
         seq += 1
     await env.wait_frame_quiet()
-    await clear_errors(env)
+    await env.clear_errors(records_allowed=True)
 
     for index, line in enumerate(range(WB_FIRST_LINE, WB_FIRST_LINE + WB_LINES)):
         env.inject_weight(line, single(index % 4))

@@ -75,20 +75,6 @@ async def run_frames(env, frames, seq):
     return seq
 
 
-async def clear_errors(env, records_allowed=False):
-    """Empty the log, clear counters and IRQ_STATUS, and start the model's counts and log afresh."""
-    records = await env.drain_log()
-    assert records_allowed or not records, f"records before the injection: {records}"
-    await env.clear_counters()
-    await env.write("IRQ_STATUS", 0xFFFF_FFFF)
-    await env.write("LOG_LOST", 0)
-    env.board.settle()
-    for candidate in env.board.candidates:
-        for name in candidate.counters:
-            candidate.counters[name] = 0
-        candidate.log.clear()
-
-
 def model_records(env, since=0):
     return [weight_record(entry) for entry in env.board.engine.log[since:]]
 
@@ -141,7 +127,7 @@ async def watch_stopped(env, frames, seq):
         problems.append(f"IRQ_STATUS.ERROR set again after frames {raised} of the watch")
     if bits != {"WEIGHTS_VALID": 0, "BYPASS": 1}:
         problems.append(f"STATUS after the uncorrectable word: {bits}")
-    await clear_errors(env, records_allowed=True)
+    await env.clear_errors(records_allowed=True)
     return seq, problems
 
 
@@ -185,7 +171,7 @@ async def scrub_ue_reported_once(dut):
     await env.write("SCRUB_INTERVAL", SCRUB_INTERVAL)
     await env.load(image, expect_ok=True, scrub=True)
     seq = await run_frames(env, frames[:4], FIRST_SEQ)
-    await clear_errors(env)
+    await env.clear_errors()
 
     env.inject_weight(SCRUB_UE_LINE, double(1))
     waited = await env.wait_interrupt(bound=PASS_CYCLES)
@@ -214,7 +200,7 @@ async def stream_ue_reported_once(dut):
     await env.write("SCRUB_INTERVAL", SCRUB_INTERVAL)
     await env.load(image, expect_ok=True, scrub=True)
     seq = await run_frames(env, frames[:4], FIRST_SEQ)
-    await clear_errors(env)
+    await env.clear_errors()
 
     # the scrubber must not reach the line before the stream does
     await env.write("SCRUB_INTERVAL", SCRUB_PARKED)
@@ -289,7 +275,7 @@ async def write_back_queue_full(dut):
     env = await start_env(dut, bound_cycles=LOAD_CYCLES + 2 * PASS_CYCLES + 8 * FRAME_CYCLES)
     await env.load(image, expect_ok=True)
     seq = await run_frames(env, frames[:2], FIRST_SEQ)
-    await clear_errors(env)
+    await env.clear_errors()
 
     # the scrubber stays off until the frame has ended, so that only the stream corrects the lines
     seq, lines, clean, lost = await overflow_frame(env, frames[2], seq, "in one command")
@@ -314,7 +300,7 @@ async def write_back_queue_full_while_scrubbing(dut):
     env = await start_env(dut, bound_cycles=LOAD_CYCLES + 2 * PASS_CYCLES + 8 * FRAME_CYCLES)
     await env.load(image, expect_ok=True)
     seq = await run_frames(env, frames[:2], FIRST_SEQ)
-    await clear_errors(env)
+    await env.clear_errors()
 
     # the load left the scrubber at line 0
     await env.set_scrub(True, interval=SCRUB_INTERVAL)
@@ -344,7 +330,7 @@ async def write_back_reread_ue(dut):
     await env.write("IRQ_ENABLE", error_irq)
     await env.load(image, expect_ok=True)
     seq = await run_frames(env, frames[:2], FIRST_SEQ)
-    await clear_errors(env)
+    await env.clear_errors()
 
     # the scrubber stays off, so that the engine reads the line only for the write-back
     first = word_bit(REREAD_WORD, 9)
@@ -398,7 +384,7 @@ async def reload_on_scrub_ue_interrupt(dut):
     await env.write("SCRUB_INTERVAL", SCRUB_INTERVAL)
     await env.load(image, expect_ok=True)
     seq = await run_frames(env, frames[:3], FIRST_SEQ)
-    await clear_errors(env)
+    await env.clear_errors()
     first_mask = len(env.board.history)
 
     # frames on a fixed period, held only while the gate is closed
