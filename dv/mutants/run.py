@@ -207,16 +207,13 @@ def prove_dsec(target, gold, name):
             if build.returncode != 0 or not (side / "design.aig").exists():
                 return "proof error: no AIGER"
         left = PROOF_TIME_LIMIT - (time.monotonic() - start)
-        proof = subprocess.Popen(["yosys-abc", "-c", f"dsec {gold / 'design.aig'} design.aig"],
-                                 cwd=target, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                 text=True, start_new_session=True, env=env)
-        try:
-            output, _ = proof.communicate(timeout=max(left, 1))
-        except subprocess.TimeoutExpired:
-            stop_session(proof.pid)
-            proof.communicate()
-            return f"proof timeout after {PROOF_TIME_LIMIT} s"
-        log.write(output)
+        with (target / "abc.log").open("w") as abc_log:
+            proof = subprocess.Popen(["yosys-abc", "-c", f"dsec {gold / 'design.aig'} design.aig"],
+                                     cwd=target, stdout=abc_log, stderr=subprocess.STDOUT,
+                                     start_new_session=True, env=env)
+            if not wait_proof(proof, max(left, 1)):
+                return f"proof timeout after {PROOF_TIME_LIMIT} s"
+    output = (target / "abc.log").read_text()
     verdicts = re.findall(r"^Networks are (.*)$", output, re.MULTILINE)
     if proof.returncode == 0 and len(verdicts) == 1 and verdicts[0].startswith("equivalent"):
         return "equivalent"
