@@ -13,11 +13,17 @@ TOP_MODULES := test_top test_top_abort test_top_accuracy test_top_errors test_to
                test_top_recovery_kv_late test_top_recovery_reload test_top_recovery_deadline test_top_cover \
                test_top_mutants test_top_review2 test_top_coverage test_top_stress
 # Under Verilator the top-level tests run on the block, with the clock driven from Python.
+AFC_RTL_LIST := rtl/lntl_afc.f
+AFC_UNIT_BENCHES := lane
+AFC_TOP_MODULES := test_afc_top
+# Under Verilator the top-level tests run on the block, with the clock driven from Python.
 TOP_BENCH := lntl_attn
 SIM_TOP_BENCH := lntl_attn_tb  # clock generated in the simulator, about twice as fast as from Python
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
 
+.PHONY: test-afc afc-accuracy test-afc-units test-afc-top $(addprefix test-afc-unit-,$(AFC_UNIT_BENCHES)) \
+        $(addprefix test-afc-top-,$(AFC_TOP_MODULES))
 .PHONY: flow-home ci formal mutants mutants-proofs lint lint-verilator lint-slang elab synth pnr gls coverage \
         coverage-runs test test-model accuracy test-units test-top $(addprefix test-unit-,$(UNIT_BENCHES)) \
         $(addprefix test-top-,$(TOP_MODULES)) clean
@@ -69,7 +75,7 @@ gls: flow-home
 	$(GLS_CMD)
 
 # TESTS
-test: test-model accuracy test-units test-top
+test: test-model accuracy test-units test-top test-afc
 
 test-model:
 	$(PYTEST) dv/model/tests
@@ -87,6 +93,24 @@ test-top: $(addprefix test-top-,$(TOP_MODULES))
 
 $(addprefix test-top-,$(TOP_MODULES)): test-top-%:
 	$(SIM_COCOTB) $(BUILD)/top-$* $(SIM_TOP_BENCH) $* $(ROOT)/dv/top dv/top/top.f
+
+# AFC TESTS
+test-afc: afc-accuracy test-afc-units test-afc-top
+
+# model-level misalignment, convergence and bias contrast of the open-loop sets
+afc-accuracy:
+	python3 dv/model/afc_accuracy.py
+
+test-afc-units: $(addprefix test-afc-unit-,$(AFC_UNIT_BENCHES))
+
+$(addprefix test-afc-unit-,$(AFC_UNIT_BENCHES)): test-afc-unit-%:
+	$(SIM_COCOTB) $(BUILD)/afc-unit-$* tb_afc_$* test_afc_$* $(ROOT)/dv/afc/$*:$(ROOT)/dv/tests/cases \
+	  dv/afc/$*/tb_afc_$*.f
+
+test-afc-top: $(addprefix test-afc-top-,$(AFC_TOP_MODULES))
+
+$(addprefix test-afc-top-,$(AFC_TOP_MODULES)): test-afc-top-%:
+	$(SIM_COCOTB) $(BUILD)/afc-top-$* lntl_afc $* $(ROOT)/dv/afc:$(ROOT)/dv/tests/cases dv/afc/afc_top.f
 
 # COVERAGE
 # Every unit bench and top-level module runs as its own target under Verilator, the top-level ones

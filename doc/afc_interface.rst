@@ -139,7 +139,7 @@ register as it was. Every setting is sampled at the microphone transfer.
      - RO
      - see fields
      - bit 0 PREFILL (forward path in prefill, 1 after reset), bit 1 BUSY (a
-       pass runs), bit 2 CLEARING, bits 14:8 FWD_LEVEL (forward FIFO fill)
+       pass runs), bits 14:8 FWD_LEVEL (forward FIFO fill)
    * - 0x00C
      - DELAY
      - RW

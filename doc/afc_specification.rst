@@ -316,7 +316,7 @@ and P_w by resetting their flops. The histories and the coefficient banks sit
 in register-file RAMs without reset, and a clear walk of 128 cycles after
 reset writes them to zero. During reset and the clear walk every TREADY and
 PREADY stays low and no TVALID is raised, so no port accepts a transfer while
-the logic behind it is in reset. STATUS.CLEARING shows the walk.
+the logic behind it is in reset.
 
 Targets
 -------
