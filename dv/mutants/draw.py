@@ -4,7 +4,9 @@ Lines are drawn once with shuf, half from control logic and half from datapath
 logic. The random source is a SHAKE-256 stream of the seed, so a draw is
 reproduced from the seed alone. Existing rows are kept and a line already in the
 table is never drawn again, so a new draw only adds rows.
-Usage: draw.py COUNT_CONTROL COUNT_DATA SEED
+Usage: draw.py COUNT_CONTROL COUNT_DATA SEED [FILE_LIST]
+FILE_LIST is a shipped file list under rtl/ (rtl/lntl_attn.f when not given).
+Files drawn from in an earlier block's list are left out of a later one.
 """
 
 import csv
@@ -16,7 +18,8 @@ import tempfile
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-FILE_LIST = ROOT / "rtl" / "lntl_attn.f"
+FILE_LISTS = {"lntl_attn.f": (), "lntl_afc.f": ("lntl_attn.f",)}
+NOT_DRAWN = ("lntl_pkg", "lntl_tab_pkg", "lntl_attn", "lntl_afc_pkg", "lntl_afc_tab_pkg", "lntl_afc")
 SOURCE_BYTES = 1 << 20
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
@@ -62,6 +65,11 @@ UNIT_TESTS = {
     "lntl_fifo": "test-top-test_top_errors:weight_stream_errors|weight_scrub_errors|load_failures",
     "lntl_crc32": "test-top-test_top_errors:load_failures",
     "lntl_secded": "test-top-test_top_errors:kv_closed_pages|weight_stream_errors",
+    "lntl_afc_lane": "test-afc-unit-lane",
+    "lntl_afc_coef": "test-afc-unit-lane",
+    "lntl_afc_hist": "test-afc-unit-lane",
+    "lntl_ram_reg": "test-afc-unit-lane",
+    "lntl_afc": "test-afc-top-test_afc_top",
 }
 
 
@@ -89,11 +97,15 @@ def mutate(text):
     return None
 
 
-def candidates():
+def listed(name):
+    return [ROOT / "rtl" / entry.strip() for entry in (ROOT / "rtl" / name).read_text().split() if entry.strip()]
+
+
+def candidates(file_list):
     rows = []
-    shipped = [ROOT / "rtl" / name.strip() for name in FILE_LIST.read_text().split() if name.strip()]
-    files = sorted(p for p in shipped
-                   if not p.stem.endswith("_if") and p.stem not in ("lntl_pkg", "lntl_tab_pkg", "lntl_attn"))
+    earlier = {path for other in FILE_LISTS[file_list] for path in listed(other)}
+    files = sorted(p for p in listed(file_list)
+                   if p not in earlier and not p.stem.endswith("_if") and p.stem not in NOT_DRAWN)
     for path in files:
         lines = path.read_text().splitlines()
         for number, text in enumerate(lines, start=1):
@@ -123,13 +135,14 @@ def shuf(items, count, seed, stream):
 
 def main():
     count_control, count_data, seed = (int(a) for a in sys.argv[1:4])
+    file_list = Path(sys.argv[4]).name if len(sys.argv) > 4 else "lntl_attn.f"
     existing = []
     if TABLE.exists():
         with TABLE.open() as handle:
             existing = list(csv.DictReader(handle))
     taken_lines = {(row["file"], int(row["line"])) for row in existing}
     taken_texts = {(row["file"], row["old"]) for row in existing}
-    pool = [c for c in candidates()
+    pool = [c for c in candidates(file_list)
             if (c[0], c[1]) not in taken_lines and (c[0], c[3].strip()) not in taken_texts]
     drawn = (shuf([c for c in pool if c[2] == "control"], count_control, seed, "control")
              + shuf([c for c in pool if c[2] == "data"], count_data, seed, "data"))
