@@ -13,12 +13,15 @@ lntl_afc_win_if.sv
 lntl_afc_mon_if.sv
 lntl_fifo.sv
 lntl_ram_reg.sv
+lntl_split_add.sv
 lntl_afc_io.sv
 lntl_afc_probe.sv
 lntl_afc_hist.sv
 lntl_afc_coef.sv
 lntl_afc_lane.sv
+lntl_afc_mon_power.sv
 lntl_afc_mon.sv
+lntl_afc_ctl_step.sv
 lntl_afc_ctl.sv
 lntl_afc_csr.sv
 lntl_afc.sv
