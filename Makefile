@@ -24,6 +24,7 @@ COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
 
 .PHONY: test-afc afc-accuracy test-afc-units test-afc-top $(addprefix test-afc-unit-,$(AFC_UNIT_BENCHES)) \
         $(addprefix test-afc-top-,$(AFC_TOP_MODULES))
+.PHONY: lint-afc-verilator lint-afc-slang elab-afc afc-synth
 .PHONY: flow-home ci formal mutants mutants-proofs lint lint-verilator lint-slang elab synth pnr gls coverage \
         coverage-runs test test-model accuracy test-units test-top $(addprefix test-unit-,$(UNIT_BENCHES)) \
         $(addprefix test-top-,$(TOP_MODULES)) clean
@@ -31,7 +32,7 @@ COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
 ci: lint test elab formal mutants coverage
 
 # LINT
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-afc-verilator lint-afc-slang
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module lntl_attn dv/lint/waivers.vlt \
@@ -39,6 +40,12 @@ lint-verilator:
 
 lint-slang:
 	slang --quiet --top lntl_attn -F $(RTL_LIST) -F $(MACRO_LIST)
+
+lint-afc-verilator:
+	verilator --lint-only -Wall --top-module lntl_afc dv/lint/waivers.vlt -F $(AFC_RTL_LIST)
+
+lint-afc-slang:
+	slang --quiet --top lntl_afc -F $(AFC_RTL_LIST)
 
 # ELABORATION
 $(BUILD)/elab.f: $(RTL_LIST)
@@ -50,12 +57,23 @@ $(BUILD)/elab.f: $(RTL_LIST)
 flow-home:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
 
-elab: flow-home $(BUILD)/elab.f
+elab: flow-home $(BUILD)/elab.f elab-afc
 	$(ELAB_CMD)
+
+$(BUILD)/elab-afc.f: $(AFC_RTL_LIST)
+	mkdir -p $(BUILD)
+	sed 's|^|$(ROOT)/rtl/|' $(AFC_RTL_LIST) > $@
+
+# The AFC has no macros, so its check needs no platform.
+elab-afc: $(BUILD)/elab-afc.f
+	$(ELAB_AFC_CMD)
 
 # SYNTHESIS
 synth: flow-home
 	$(SYNTH_CMD)
+
+afc-synth: flow-home
+	$(AFC_SYNTH_CMD)
 
 # LAYOUT
 # Synthesis, layout and the report check, then the equivalence proof of the routed netlist. The
