@@ -16,4 +16,4 @@ synth-gatesyn:
 	cp $(REPORTS_DIR)/synth_stat.txt $(REPORTS_DIR)/synth_estimate.txt \
 	   $(REPORTS_DIR)/synth_memories.txt $(SYNTH_REPORTS)/
 	python3 $(TOOLS_DIR)/synth_summary.py --log $(SYNTH_LOG) --sdc $(SDC_FILE) \
-	  --reports $(SYNTH_REPORTS) --out $(SYNTH_DIR)
+	  --reports $(SYNTH_REPORTS) --out $(SYNTH_DIR) $(if $(strip $(SYNTH_BLACKBOXES)),,--no-macros)

@@ -15,14 +15,15 @@ proc after_synthesis {} {
 }
 
 # WORST PATH OF EACH UNIT
-# The endpoint list comes worst first, so the first endpoint seen in a unit is its worst.
+# The endpoint list comes worst first, so the first endpoint seen in a unit is its worst. A unit
+# flattened into the top keeps its instance name as a prefix with a dot (u_hist.position_q).
 proc unit_paths {out} {
   set worst [dict create]
   set in [open $out/endpoints.txt]
   while {[gets $in line] >= 0} {
     if {[regexp {^Endpoint (\S+), slack} $line -> end]} {
       set parts [split $end /]
-      set unit [expr {[llength $parts] > 1 ? [lindex $parts 0] : "ports"}]
+      set unit [expr {[llength $parts] > 1 ? [lindex [split [lindex $parts 0] .] 0] : "ports"}]
       if {![dict exists $worst $unit]} {
         dict set worst $unit $end
       }

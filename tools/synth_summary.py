@@ -30,7 +30,7 @@ def one(pattern, text, where):
 
 def unit_of(pin):
     parts = pin.split("/")
-    return parts[0] if len(parts) > 1 else "ports"
+    return parts[0].split(".")[0] if len(parts) > 1 else "ports"
 
 
 # CONSTRAINTS
@@ -69,7 +69,7 @@ def parse_log(path):
 
 
 # CELL USAGE
-def parse_stat(path):
+def parse_stat(path, want_macros):
     text = read(path)
     start = text.find("=== design hierarchy ===")
     if start < 0:
@@ -78,8 +78,10 @@ def parse_stat(path):
     cells, area = one(r"^\s+(\d+)\s+([\d.]+) cells$", block, "design hierarchy")
     macros = {name: int(count) for count, name in re.findall(r"^\s+(\d+)\s+[\d.]+\s+(fakeram\S+)$", block, re.MULTILINE)}
     macro_area = sum(float(a) for a in re.findall(r"^\s+\d+\s+([\d.]+)\s+fakeram\S+$", block, re.MULTILINE))
-    if not macros:
+    if want_macros and not macros:
         raise ReportError("synth_stat.txt lists no RAM macro")
+    if not want_macros and macros:
+        raise ReportError("synth_stat.txt lists RAM macros in a design without them")
     return {"cells": int(cells), "area_um2": float(area), "macros": macros, "macro_area_um2": macro_area}
 
 
@@ -159,7 +161,7 @@ def write_summary(out, data):
         f"clock period            {log['period_ps']:.0f} ps (constraints {data['sdc_period_ps']:.0f} ps)",
         f"cells                   {stat['cells']} ({log['registers']} registers)",
         f"area                    {stat['area_um2']:.1f} um2, of which macros {stat['macro_area_um2']:.1f} um2",
-        "macros                  " + ", ".join(f"{n} x {c}" for c, n in sorted(stat["macros"].items())),
+        "macros                  " + (", ".join(f"{n} x {c}" for c, n in sorted(stat["macros"].items())) or "none"),
         f"setup slack, estimate   {log['estimate_slack_ps']:.1f} ps (layout estimate with buffering)"
         + ("  CLOCK OUT OF REACH" if log["out_of_reach"] else ""),
         f"setup slack, ideal      {log['ideal_worst_slack_ps']:.1f} ps, TNS {log['ideal_tns_ps']:.1f} ps"
@@ -194,12 +196,13 @@ def main():
     parser.add_argument("--sdc", type=Path, required=True)
     parser.add_argument("--reports", type=Path, required=True)
     parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--no-macros", action="store_true", help="the design has no RAM macro")
     args = parser.parse_args()
     try:
         data = {
             "sdc_period_ps": sdc_period(args.sdc),
             "log": parse_log(args.log),
-            "stat": parse_stat(args.reports / "synth_stat.txt"),
+            "stat": parse_stat(args.reports / "synth_stat.txt", not args.no_macros),
             "paths": parse_paths(args.reports / "paths.txt", 5),
             "units": per_unit(parse_endpoints(args.reports / "endpoints.txt")),
             "unit_paths": {},

@@ -9,6 +9,7 @@ MACRO_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_256x256.sv \
 ELAB_CMD = gatesyn lint --top lntl_attn --rules chip --no-latches \
            $(foreach m,$(MACRO_MODELS),--ours $(m)) --empty-blackboxes \
            -f $(BUILD)/elab.f
+ELAB_AFC_CMD = gatesyn lint --top lntl_afc --rules chip --no-latches -f $(BUILD)/elab-afc.f
 
 # synthesis: the flow's Makefile supplies the variables of syn/config.mk, tools/synth.mk runs
 # the tool, then the reports are summarised into $(SYNTH_DIR)
@@ -16,6 +17,10 @@ SYNTH_DIR = $(BUILD)/synth
 SYNTH_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile -f $(ROOT)/tools/synth.mk \
             DESIGN_CONFIG=$(ROOT)/syn/config.mk FLOW_HOME=$(FLOW_HOME) \
             WORK_HOME=$(SYNTH_DIR)/flow SYNTH_DIR=$(SYNTH_DIR) NUM_CORES=4 synth-gatesyn
+AFC_SYNTH_DIR = $(BUILD)/afc-synth
+AFC_SYNTH_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile -f $(ROOT)/tools/synth.mk \
+                DESIGN_CONFIG=$(ROOT)/syn/afc_config.mk FLOW_HOME=$(FLOW_HOME) \
+                WORK_HOME=$(AFC_SYNTH_DIR)/flow SYNTH_DIR=$(AFC_SYNTH_DIR) NUM_CORES=4 synth-gatesyn
 include $(ROOT)/tools/gls.mk
 
 # layout and equivalence
