@@ -68,7 +68,7 @@ Ports
    * - ``s_apb_paddr``
      - in
      - 12
-     - byte address, word aligned
+     - byte address, bits 1:0 ignored
    * - ``s_apb_pwdata``, ``s_apb_prdata``
      - in, out
      - 32
@@ -105,8 +105,9 @@ Streams
 Registers
 ---------
 
-Registers are 32 bits at word addresses. Every access completes with no wait
-state, except COEF_DATA (see below) and any access during reset or the clear
+Registers are 32 bits at word addresses, and PADDR bits 1:0 are ignored. A
+read returns the register as it stood in the setup cycle of the transfer.
+Every access completes with no wait state, except COEF_DATA (see below) and any access during reset or the clear
 walk, which waits until the walk ends. Bits not listed read as zero and are
 ignored on write. A read of an unmapped address, a write to one, and a write
 to a read-only register end with PSLVERR and have no effect. A write of DELAY
@@ -268,7 +269,10 @@ register as it was. Every setting is sampled at the microphone transfer.
      - bits 30:0, Py_1 and Pe_1
 
 The counters are 32 bits, saturate at 0xFFFFFFFF and are cleared only by
-reset. An interrupt status bit is set by its event and cleared by writing 1
+reset. The counters, IRQ_STATUS, STATUS and the averages take the events of a
+tick during its pass, at cycles that depend on the event, so they are exact
+for the ticks before a read only when no pass runs between the read's setup
+cycle and its end. An interrupt status bit is set by its event and cleared by writing 1
 to it. When an event and a clearing write meet in one cycle, the bit stays
 set. irq_o is registered and rises the cycle after the status bit and the
 enable bit are both set.
@@ -335,5 +339,8 @@ Meeting requests
      - the restore, the snapshot bank keeps its value
    * - an interrupt event and a write of 1 to its status bit in one cycle
      - the bit stays set
+   * - a write of 1 to an IRQ_STATUS bit while a pass runs, and that pass's
+       event of the same bit
+     - the order is free, so software clears status bits between passes
    * - a CTRL.RESTORE write in the cycle of a microphone transfer
      - the request waits for the next tick

@@ -33,6 +33,7 @@ PY1 = 0x088
 PE1 = 0x08C
 
 ID_VALUE = 0x41460001
+ADDR_MASK = 0xFFC  # PADDR bits 1:0 are ignored
 
 # CTRL fields
 CTRL_EN = 1 << 0
