@@ -294,7 +294,8 @@ While ``rst_ni`` is low, and during the 128-cycle clear walk that follows,
 every TREADY and PREADY is low, no TVALID is raised and irq_o is low. After
 the walk every register holds its reset value, the forward path is in
 prefill, the histories and both coefficient banks are zero, and the FIFOs are
-empty. A transfer offered in the first cycle after the walk is accepted.
+empty. A transfer offered in the first cycle after the walk is accepted,
+unless a COEF_DATA access waits, which goes first.
 There is one clock domain and one reset, so there is no partial reset.
 
 Meeting requests

@@ -177,8 +177,9 @@ module lntl_afc_io
       .count_o(rcv_count)
   );
 
-  assign m_axis_err_tvalid = err_count != '0;
-  assign m_axis_rcv_tvalid = rcv_count != '0;
+  // The counts clear at the first edge of a reset, so the valids are also gated in its first cycle.
+  assign m_axis_err_tvalid = rst_ni && (err_count != '0);
+  assign m_axis_rcv_tvalid = rst_ni && (rcv_count != '0);
 
   // TICK RECORD
   always_ff @(posedge clk_i) begin
