@@ -297,3 +297,87 @@ status of each test is in the known-issues list of the README.
        bit-exactly, the fade-in frames after each bypass included.
      - ``make synth`` (+43.8 ps with ideal clocks); ``make formal``;
        ``test_top.main``; ``test_top_recovery_deadline``
+
+Lintel-AFC
+----------
+
+The plan of the feedback canceller was reviewed in one round, before its
+design work, by a reviewer who had not written it and who read only the
+requirements and the plan. The reviewer worked ticks, limits and mode changes
+through the plan, recomputed its budgets, and ran short float64 simulations of
+the algorithm. The plan was fixed as below before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - A1
+     - The first no-bias target, the tone at e within 1 dB of its input level
+       after 10 s, failed at the plan's own settings. A float64 simulation of
+       the tonal open-loop set gave -3.9 to +5.5 dB over 18 path and seed
+       cases, and two tonal paths still stood at -2.3 and -1.4 dB
+       misalignment at 10 s. The tone drives the estimation noise into its
+       own frequency, and the forward gain of +30 dB magnifies the residual
+       there.
+     - high
+     - The tonal case is judged by a contrast. The tone at e must stay within
+       6 dB of its input level while a float64 canceller that adapts against
+       u attenuates it by more than 20 dB. The -15 dB convergence target
+       applies to white incoming sound, and tonal misalignment is reported
+       without a target.
+     - ``make afc-accuracy`` (tonal and white sets, fixed-point and float64,
+       with the contrast canceller)
+   * - A2
+     - P_w lagged the update window by one sample. When the probe starts
+       after silence, the first update window holds one non-zero w while P_w
+       still covers silence, so the step is mu w^2 / delta. With the probe at
+       -30 dBFS and a floor at -90 dBFS, tap 0 moved by about 14.5 and
+       saturated. A delta of zero also left P_w + delta with no leading one.
+     - medium
+     - The previous pass sums w^2 at its u read positions, which are exactly
+       the next update window, so P_w is exact. A delta of zero is taken as
+       one LSB.
+     - ``test_afc_review.a2_probe_after_reset``,
+       ``a2_probe_toggled`` and ``a2_delta_zero``; ``make test-model``
+       (``test_afc_model``)
+   * - A3
+     - Rounding a coefficient to 18 bits for the filter wrapped at the
+       positive limit. A coefficient of 0x7FFFE000 or above rounds to +2.0,
+       which reads as -2.0 in 18 bits, so a saturated coefficient entered the
+       filter with its sign turned. That is positive feedback, and a model
+       with unbounded integers disagreed with the RTL.
+     - medium
+     - The rounded coefficient saturates to the 18-bit limits, and the rules
+       module states it.
+     - ``test_afc_review.a3_coefficient_limits``; ``test_afc_lane``;
+       ``make test-model`` (``test_afc_rules``)
+   * - A4
+     - Re-enabling used a stale estimate. With no pass while EN = 0, the
+       first enabled tick after 4,000 disabled ticks subtracted the estimate
+       formed for the last enabled tick, one uncorrelated sample at the full
+       feedback level, and the model had no defined value for it.
+     - medium
+     - The pass runs on every tick with zero steps while EN = 0, so yhat and
+       P_w stay current.
+     - ``test_afc_review.a4_enable_switch``; ``test_afc_corners.mode_toggles``
+   * - A5
+     - A host coefficient access could wait forever. PREADY is low during a
+       pass, and with ticks back to back the microphone stream won the cycle
+       in which a pass ended. The order of a host write against the next tick
+       was also undefined, so readback had no bit-exact rule.
+     - medium
+     - A waiting host access is served first when a pass ends, and the
+       microphone stream is held for that cycle. A host write applies from
+       the next pass.
+     - ``test_afc_review.a5_window_back_to_back``; ``test_afc_corners.window_at_pass_end``
+
+The budgets that held on recomputation were a pass of about 147 cycles
+against 256, e two cycles after the transfer, the 40-bit filter sum, P_w below
+2^36, Q2.30 updates near 2^-17.7 with no stall, and white-noise convergence
+crossing -15 dB at 8 to 9 s. The 4-cycle latency of u holds only because w[n]
+uses the envelope through g[n-1], which the plan states.
