@@ -1,0 +1,137 @@
+Lintel-AFC verification
+=======================
+
+The feedback canceller is checked against one tick-level model
+(``dv/model/afc_model.py``), which is bit-exact to the rules module
+(``dv/model/afc_rules.py``) and was written from the specification without the
+RTL. The model vectorizes the 64-tap pass with NumPy int64 where the bounds
+of the specification keep it exact, and runs at 12,000 to 17,000 ticks a
+second. A float64 model of the same algorithm (``dv/model/afc_float_model.py``)
+and a contrast canceller that adapts against u instead of w serve the
+model-level targets.
+
+Every cocotb test starts the design from random initial state, holds reset
+for a random number of cycles, runs on a fixed seed with a cycle watchdog, and
+compiles the bound checkers of ``dv/checkers/lntl_afc_*_chk.sv``. Tests that
+fail today stay in the suite and are listed in ``dv/known_issues.txt``.
+
+Open-loop sets
+--------------
+
+The six sets of ``dv/tests/cases/afc_cases.py`` (white_a to white_c and
+tone_a to tone_c, one path pair each) are generated from fixed seeds, with no
+data files. ``OpenLoop.microphone`` closes the loop through the receiver
+samples that the canceller under test produced, in exact integer arithmetic,
+so the models and the RTL testbench see the same acoustic path. PROBE_RATIO is
+0x167A, which the envelope follower at ATTACK 4 and RELEASE 10 turns into a
+probe 20 dB below g in power for Gaussian g. ``afc_cases.py --calibrate``
+computes the ratio again and fails on a mismatch. On the tonal sets the same
+ratio gives a probe 23.2 dB below g, because the envelope of a tone has no
+peaks above its crest.
+
+Testbench
+---------
+
+``dv/lib/afc_env.py`` drives the flat ports of ``lntl_afc``. The microphone
+source runs back to back, random, sparse or in bursts. The forward source
+sends blocks of 1 to 32 samples ahead of, with, or behind the ticks, the last
+causing underruns. Both output sinks stall at random, and the APB driver has
+random idle cycles. A recorder notes the cycle of every transfer, and
+``dv/lib/afc_scoreboard.py`` feeds the model in cycle order (in one cycle the
+microphone transfer first, then forward samples and APB completions). It
+compares every e and u beat, every APB read and every PSLVERR, and at the end
+of each test the counters, averages, IRQ_STATUS, ``irq_o`` and both
+coefficient banks by window readback.
+
+Reads of the counters, averages, IRQ_STATUS and STATUS that may meet a pass
+are accepted at the model's value before or after the last tick, because the
+interface notes leave their timing inside a pass free. Reads between passes
+are compared exactly.
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What it covers
+   * - ``test_afc_top.main``
+     - 2,000 ticks each of white_a and tone_a, bit-exact, with stalls and
+       bursts on every stream, host traffic and interrupt clears
+   * - ``test_afc_top.latency``
+     - cycles from each microphone transfer to the first TVALID of e and u,
+       the pass length, and full output FIFOs holding the stream
+   * - ``test_afc_top.settings_near_tick``
+     - register writes completing one cycle before, in and after a tick
+   * - ``test_afc_top.passthrough``
+     - EN = 0 from reset, transfers offered during the clear walk
+   * - ``test_afc_top.registers``
+     - reset values, read-only writes, ranges of DELAY and PREFILL,
+       unmapped addresses
+   * - ``test_afc_top.window``
+     - both banks through the window, address wrap, restores, snapshots,
+       a reset with traffic in flight
+   * - ``test_afc_review`` (six tests)
+     - review findings A2 to A5
+   * - ``test_afc_corners.delay_limits``
+     - D = 1 and D = 64
+   * - ``test_afc_corners.underrun_after_prefill``
+     - an underrun at the first tick after prefill and in a burst
+   * - ``test_afc_corners.diverge_both_channels``
+     - divergence on both channels in one tick
+   * - ``test_afc_corners.snapshot_due_at_divergence``
+     - a divergence on the tick that ends a snapshot interval
+   * - ``test_afc_corners.window_at_pass_end``
+     - host writes in the last cycle of a pass and reads in the first cycle
+       after it
+   * - ``test_afc_corners.mode_toggles``
+     - EN, PROBE and ADAPT toggled in mid-stream
+   * - ``test_afc_corners.outputs_stalled``
+     - both outputs stalled across many ticks
+   * - ``test_afc_corners.saturation``
+     - saturation of e, u and coefficients, SAT and CLIP
+   * - ``test_afc_corners.reset_in_pass``
+     - a reset in mid-pass and an APB access in the first cycle after it
+   * - ``test_afc_lane`` (six tests)
+     - the lane with the coefficient banks and histories, against the rules
+       module: random steps and shifts from -30 to 32, both coefficient
+       limits and 0x7FFFE000, restore and snapshot passes, D = 1 and 64,
+       tap-major and channel-major issue
+   * - ``test_afc_rules``, ``test_afc_model``
+     - the rules module's corner cases worked out by hand, and the model
+       against a plain-Python pass written separately in the test
+   * - ``make afc-accuracy``
+     - implementation loss, convergence and the bias contrast over the six
+       sets, 10 s each
+
+Where a corner depends on the stimulus, the test asserts from the model's
+records that it was reached (for example both channels diverging on one tick).
+
+Checkers
+--------
+
+Each unit has a bound checker. They assert the AXI-Stream rules on the
+outputs, that no port accepts a transfer in reset or during the clear walk,
+one e and one u per microphone transfer in order, the FIFO bounds, the pass
+bound of 256 cycles, 128 issues per pass with every pair once, no host access
+during a pass and one completion per window request, and that P_w equals the
+sum of squares of the window the pass read. Some checkers also keep a
+reference copy and compare against it (the io's output queue, both
+coefficient banks, both histories, the step, and the monitor's averages and
+decisions). Each checker starts after the first reset.
+
+Mutants
+-------
+
+Rows 61 to 90 of ``dv/mutants/table.csv`` come from ``draw.py 15 15 61
+rtl/lntl_afc.f``, which draws over the AFC's own files and leaves out the
+files that Lintel-ATTN's list already holds. These are deliberate test bugs,
+each applied to a copy. Each row names the tests that reach its line.
+
+Not done
+--------
+
+The AFC has no coverage measurement, no formal proof and no layout yet. Its
+synthesis (``make afc-synth``) runs outside CI.
