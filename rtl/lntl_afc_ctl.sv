@@ -167,7 +167,8 @@ module lntl_afc_ctl
   logic serve;
   logic served_q;
 
-  assign serve = win.req && !busy_q && !clearing && !mic.fire && !served_q;
+  // A waiting request keeps mic.accept low, so no transfer can meet a serve.
+  assign serve = win.req && !busy_q && !clearing && !served_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
