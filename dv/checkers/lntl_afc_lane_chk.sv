@@ -54,10 +54,12 @@ module lntl_afc_lane_chk
       reset_seen_q <= 1'b1;
     end
     running_q <= rst_ni;
-    past_valid_q <= checks_on;
+    past_valid_q <= checks_on && rst_ni;
   end
 
   // The checks are gated by a flop, because disable iff sees the values after the clock edge.
+  // Past values count only from a cycle out of reset, so that a one-cycle reset never pairs them
+  // with the state from before it.
   assign checks_on = running_q && reset_seen_q;
 
   a_known_controls :
