@@ -15,7 +15,7 @@ TOP_MODULES := test_top test_top_abort test_top_accuracy test_top_errors test_to
 # Under Verilator the top-level tests run on the block, with the clock driven from Python.
 AFC_RTL_LIST := rtl/lntl_afc.f
 AFC_UNIT_BENCHES := lane
-AFC_TOP_MODULES := test_afc_top test_afc_corners test_afc_review
+AFC_TOP_MODULES := test_afc_top test_afc_corners test_afc_review test_afc_mutants
 # Under Verilator the top-level tests run on the block, with the clock driven from Python.
 TOP_BENCH := lntl_attn
 SIM_TOP_BENCH := lntl_attn_tb  # clock generated in the simulator, about twice as fast as from Python
