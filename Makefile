@@ -29,7 +29,8 @@ COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
         coverage-runs test test-model accuracy test-units test-top $(addprefix test-unit-,$(UNIT_BENCHES)) \
         $(addprefix test-top-,$(TOP_MODULES)) clean
 
-ci: lint test elab formal mutants coverage
+# The longest targets first, so that make -j starts them before the short ones.
+ci: mutants coverage test formal elab lint
 
 # LINT
 lint: lint-verilator lint-slang lint-afc-verilator lint-afc-slang
@@ -93,7 +94,12 @@ gls: flow-home
 	$(GLS_CMD)
 
 # TESTS
-test: test-model accuracy test-units test-top test-afc
+# The longest runs first, measured on a clean clone, so that make -j does not end on one of them alone.
+TEST_LONGEST := $(addprefix test-top-,test_top test_top_recovery_kv_early test_top_recovery_kv_late \
+                  test_top_recovery_reload test_top_stress test_top_errors) test-unit-kvpage \
+                $(addprefix test-top-,test_top_recovery_deadline test_top_accuracy test_top_review test_top_abort)
+
+test: $(TEST_LONGEST) test-top test-units test-model accuracy test-afc
 
 test-model:
 	$(PYTEST) dv/model/tests
@@ -151,7 +157,8 @@ coverage:
 	echo "coverage: $$(( $$(date +%s) - start )) s wall time" | tee -a $(COVERAGE_DIR)/report/summary.txt; \
 	exit $$status
 
-coverage-runs: $(COVERAGE_UNITS) $(COVERAGE_TOPS)
+# The shared model first, since every top-level run waits for it.
+coverage-runs: $(COVERAGE_TOP_MODEL)/Vtop $(COVERAGE_UNITS) $(COVERAGE_TOPS)
 
 $(COVERAGE_UNITS): coverage-unit-%:
 	$(COVERAGE_RUN) build $(COVERAGE_DIR)/unit-$*/obj tb_$* dv/units/$*/tb_$*.f --public-flat-rw
