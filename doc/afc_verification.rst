@@ -130,6 +130,31 @@ rtl/lntl_afc.f``, which draws over the AFC's own files and leaves out the
 files that Lintel-ATTN's list already holds. These are deliberate test bugs,
 each applied to a copy. Each row names the tests that reach its line.
 
+- 25 rows are killed by tests. Rows 62 and 63 survived every earlier test and
+  are killed by ``test_afc_mutants``, whose tests run ticks back to back from
+  the end of the clear walk after a window write, and count snapshot
+  intervals from reset.
+- Rows 80, 83, 84, 88 and 89 are proved equivalent by ABC's sequential
+  equivalence check (``dsec``). Rows 80 and 84 widen a zero-extended read-data
+  slice of the register block, row 83 changes the shift clamp's compare at the
+  value it clamps to, and row 88 runs a channel loop one index past the end
+  of its arrays. They are proved on their unit (``afc_csr.ys`` with a flat
+  wrapper, ``afc_ctl_step.ys``).
+- Row 89 sets the reset value of the sampled EN bit, which the control unit's
+  cfg output shows before the first tick, so it is not equivalent on that
+  unit alone. It is proved on ``lntl_afc_cfg_flat``, which holds the control
+  unit and every reader of the sampled settings (probe, histories, monitor)
+  with the rest of the links as free ports. That the top is equivalent
+  follows from the top's wiring, where those four units are the only ends of
+  the settings link. That step was read, not proved.
+- ``dsec`` on the whole AFC top (17,109 flops) ran 20 minutes without a
+  verdict, both on row 89 and on a planted fault that a CTRL read shows. Each
+  proof method was checked once on a planted fault in a copy, which it
+  reported not equivalent.
+- The runner counts a row as killed only from the cocotb results. A mutant
+  that only a bound checker catches counts as a survivor, so the checkers add
+  no kills to the table.
+
 Not done
 --------
 
