@@ -255,7 +255,8 @@ fallback flag, offer and mask-command rules next to the order check.
 Mutants
 -------
 
-``dv/mutants/table.csv`` holds 58 deliberate test bugs. Each is a one-line
+``dv/mutants/table.csv`` holds 88 deliberate test bugs, 58 of Lintel-ATTN
+and 30 of Lintel-AFC (rows 61 to 90, described in the AFC verification notes). Each is a one-line
 fault on an RTL line drawn with shuf by ``dv/mutants/draw.py``, which picks the
 fault from a fixed list of operators and files the line as control or datapath
 logic. The table keeps the drawn line, its old and new text and the test that
@@ -274,6 +275,9 @@ pipelined LNS8 output converter rewrote their lines.
   among them the KV table, player, fill and event queue, the intake, the
   loader, the weight stream, the FIFO, the post mask and the SECDED decoder.
   They were committed before any of them ran.
+- Rows 61 to 90 came from ``draw.py 15 15 61 rtl/lntl_afc.f`` over the AFC's
+  own files, leaving out those of ``rtl/lntl_attn.f``. They were committed
+  before any of them ran.
 
 A mutant is applied to a copy of the whole project under ``$(BUILD)/mutants``,
 never to the product. The runner follows the drawn line through later commits
