@@ -307,7 +307,9 @@ and asserts equal outputs together with an invariant that ties the two states.
 The assertions are proved by k-induction, and the proof passes only on PASS.
 The softmax is too large for both, so its rows are named ``dsec:smax``. Yosys
 flattens the unit under its bench top with ``dv/mutants/smax.ys``, once for
-each copy, with every register starting at zero and x bits tied to zero. ABC's
+each mutated copy and once per run for the unmutated sources, which every row
+of the script shares, with every register starting at zero and x bits tied
+to zero. ABC's
 sequential equivalence check (``dsec``) then compares the two AIGER files with
 register correspondence and induction, and the row passes only when ABC
 reports the networks equivalent. ``make mutants-proofs`` runs the proofs

@@ -10,9 +10,10 @@ sources from gold/ and the mutated ones from gate/ and passes only on PASS. A ro
 sby:NAME is a miter proof by SymbiYosys with dv/mutants/NAME.sby, in which the gold
 copy of the mutated file names its module with a _gold suffix so that one miter
 holds both designs, and which passes only on PASS. A row dsec:NAME runs the Yosys
-script dv/mutants/NAME.ys once in gold/ and once in the mutated copy, each writing
-design.aig, and has ABC's sequential equivalence check (dsec) compare the two; it
-passes only when ABC reports the networks equivalent. A proof
+script dv/mutants/NAME.ys in the mutated copy, and once a run on the unmutated
+sources for all rows of that script, each writing design.aig, and has ABC's
+sequential equivalence check (dsec) compare the two; it passes only when ABC
+reports the networks equivalent. A proof
 that runs past its time limit is a time-out, never a pass. A row that is neither
 killed, equivalent nor waived fails the run, unless dv/known_issues.txt lists it as
 mutant.ID with its reason: it is still run, printed as a known issue and counted
@@ -29,6 +30,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
@@ -191,21 +193,54 @@ def wait_proof(proof, limit):
         return False
 
 
-def prove_dsec(target, gold, name):
+def write_aiger(script, side, log, start):
+    """One side to AIGER with the row's Yosys script; None when it is written, else the row's result."""
+    left = PROOF_TIME_LIMIT - (time.monotonic() - start)
+    build = subprocess.Popen(["yosys", "-q", "-l", "yosys.log", "-s", str(script)], cwd=side,
+                             stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
+                             env=dict(os.environ, TMPDIR="/tmp"))
+    if not wait_proof(build, max(left, 1)):
+        return f"proof timeout after {PROOF_TIME_LIMIT} s"
+    if build.returncode != 0 or not (side / "design.aig").exists():
+        return "proof error: no AIGER"
+    return None
+
+
+# Rows of one script compare against one gold AIGER, written by the first of them in each run.
+GOLD_LOCK = threading.Lock()
+GOLD_AIGER = {}
+
+
+def gold_aiger(script, build, start):
+    """The unmutated side of a dsec script, as (folder, None) or (None, the row's result)."""
+    with GOLD_LOCK:
+        entry = GOLD_AIGER.setdefault(script.stem, {"lock": threading.Lock()})
+    with entry["lock"]:
+        if "result" not in entry:
+            gold = build / f"gold-{script.stem}"
+            if gold.exists():
+                shutil.rmtree(gold)
+            gold.mkdir(parents=True)
+            for part in ("rtl", "dv"):
+                shutil.copytree(ROOT / part, gold / part, ignore=shutil.ignore_patterns("__pycache__"))
+            with (gold / "dsec.log").open("w") as log:
+                entry["result"] = (gold, write_aiger(script, gold, log, start))
+        gold, result = entry["result"]
+        return (None, result) if result else (gold, None)
+
+
+def prove_dsec(target, name):
     """Both sides to AIGER with one Yosys script, then ABC's dsec on the pair."""
     script = ROOT / "dv" / "mutants" / f"{name}.ys"
     start = time.monotonic()
     env = dict(os.environ, TMPDIR="/tmp")  # ABC hangs on a long TMPDIR
+    gold, result = gold_aiger(script, target.parent, start)
+    if result:
+        return result
     with (target / "dsec.log").open("w") as log:
-        for side in (gold, target):
-            left = PROOF_TIME_LIMIT - (time.monotonic() - start)
-            build = subprocess.Popen(["yosys", "-q", "-l", "yosys.log", "-s", str(script)], cwd=side,
-                                     stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
-                                     env=env)
-            if not wait_proof(build, max(left, 1)):
-                return f"proof timeout after {PROOF_TIME_LIMIT} s"
-            if build.returncode != 0 or not (side / "design.aig").exists():
-                return "proof error: no AIGER"
+        result = write_aiger(script, target, log, start)
+        if result:
+            return result
         left = PROOF_TIME_LIMIT - (time.monotonic() - start)
         with (target / "abc.log").open("w") as abc_log:
             proof = subprocess.Popen(["yosys-abc", "-c", f"dsec {gold / 'design.aig'} design.aig"],
@@ -223,6 +258,8 @@ def prove_dsec(target, gold, name):
 def prove(target, row):
     """Runs eqy, sby or dsec on the unmutated sources (gold) against the mutated copy (gate)."""
     tool, _, name = row["test"].partition(":")
+    if tool == "dsec":
+        return prove_dsec(target, name)
     gold = target / "gold"
     gold.mkdir()
     for part in ("rtl", "dv"):
@@ -236,8 +273,6 @@ def prove(target, row):
         if count != 1:
             return "proof error: module not renamed"
         source.write_text(text)
-    if tool == "dsec":
-        return prove_dsec(target, gold, name)
     config = ROOT / "dv" / "mutants" / f"{name}.{tool}"
     # The proof runs in a session of its own, so a time-out also stops the solvers it started.
     with (target / f"{tool}.log").open("w") as log:
