@@ -95,11 +95,11 @@ gls: flow-home
 
 # TESTS
 # The longest runs first, measured on a clean clone, so that make -j does not end on one of them alone.
-TEST_LONGEST := $(addprefix test-top-,test_top test_top_recovery_kv_early test_top_recovery_kv_late \
-                  test_top_recovery_reload test_top_stress test_top_errors) test-unit-kvpage \
-                $(addprefix test-top-,test_top_recovery_deadline test_top_accuracy test_top_review test_top_abort)
+TOP_LONGEST := test_top test_top_recovery_kv_early test_top_recovery_kv_late test_top_recovery_reload \
+               test_top_stress test_top_errors test_top_recovery_deadline test_top_accuracy test_top_review \
+               test_top_abort
 
-test: $(TEST_LONGEST) test-top test-units test-model accuracy test-afc
+test: $(addprefix test-top-,$(TOP_LONGEST)) test-unit-kvpage test-top test-units test-model accuracy test-afc
 
 test-model:
 	$(PYTEST) dv/model/tests
@@ -157,8 +157,9 @@ coverage:
 	echo "coverage: $$(( $$(date +%s) - start )) s wall time" | tee -a $(COVERAGE_DIR)/report/summary.txt; \
 	exit $$status
 
-# The shared model first, since every top-level run waits for it.
-coverage-runs: $(COVERAGE_TOP_MODEL)/Vtop $(COVERAGE_UNITS) $(COVERAGE_TOPS)
+# The shared model first, since every top-level run waits for it, then the longest runs.
+coverage-runs: $(COVERAGE_TOP_MODEL)/Vtop $(addprefix coverage-top-,$(TOP_LONGEST)) $(COVERAGE_UNITS) \
+               $(COVERAGE_TOPS)
 
 $(COVERAGE_UNITS): coverage-unit-%:
 	$(COVERAGE_RUN) build $(COVERAGE_DIR)/unit-$*/obj tb_$* dv/units/$*/tb_$*.f --public-flat-rw
