@@ -331,7 +331,12 @@ the algorithm. The plan was fixed as below before the RTL was written.
        applies to white incoming sound, and tonal misalignment is reported
        without a target.
      - ``make afc-accuracy`` (tonal and white sets, fixed-point and float64,
-       with the contrast canceller)
+       with the contrast canceller). Outcome: the contrast canceller
+       attenuates the tone by 70.2 to 73.3 dB, and the tone at e stays
+       within 6 dB on 9 of 12 fixed-point channels. It misses on ``tone_a``
+       channel 0 (8.2 dB below x) and both ``tone_c`` channels (15.3 and
+       12.5 dB below), for the cause found here. The float64 model misses on
+       four channels. The misses are known issues and the target stands.
    * - A2
      - P_w lagged the update window by one sample. When the probe starts
        after silence, the first update window holds one non-zero w while P_w
