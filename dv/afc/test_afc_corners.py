@@ -63,6 +63,16 @@ async def load_bank(env, model, bank, channel, values):
             model.write(regs.COEF_DATA, value)
 
 
+async def start_adapting(env, ticks, settings):
+    """White microphone pairs and forward samples for `ticks` ticks, the settings written in their order
+    and CTRL enabled. Returns the microphone pairs, which the caller sends."""
+    mic = white_samples(env.rng, ticks, scale=3000)
+    env.feed_forward(white_forward(env.rng, ticks + 64, scale=3000))
+    await env.apply(settings)
+    await env.write(regs.CTRL, ENABLED)
+    return mic
+
+
 def large_bank(taps=8):
     return [ONE if tap < taps else 0 for tap in range(64)]
 
@@ -77,12 +87,9 @@ def small_bank(rng):
 async def delay_limits(dut, delay):
     """D at 1 and at 64 while the canceller adapts, then the other limit in mid-stream."""
     env = await start(dut, bound_cycles=300_000)
-    rng = env.rng
     ticks = 600
-    mic = white_samples(rng, ticks, scale=3000)
-    env.feed_forward(white_forward(rng, ticks + 64, scale=3000))
-    await env.apply({regs.DELAY: delay, regs.MU_SHIFT: 4, regs.PREFILL: 8, regs.SNAP_INTERVAL: 50})
-    await env.write(regs.CTRL, ENABLED)
+    settings = {regs.DELAY: delay, regs.MU_SHIFT: 4, regs.PREFILL: 8, regs.SNAP_INTERVAL: 50}
+    mic = await start_adapting(env, ticks, settings)
     env.set_streams("back_to_back", "ahead", 0.1, 0.1)
     env.send(lambda n: mic[n], ticks)
     host = HostTraffic(env, {"window_read": 4, "error": 0}).start()
@@ -226,10 +233,7 @@ async def window_at_pass_end(dut):
     env = await start(dut, bound_cycles=300_000)
     rng = env.rng
     ticks = 200
-    mic = white_samples(rng, ticks, scale=3000)
-    env.feed_forward(white_forward(rng, ticks + 64, scale=3000))
-    await env.apply({regs.MU_SHIFT: 6, regs.PREFILL: 4})
-    await env.write(regs.CTRL, ENABLED)
+    mic = await start_adapting(env, ticks, {regs.MU_SHIFT: 6, regs.PREFILL: 4})
     gap = await measure_gap(env, lambda n: mic[n])
     env.send(lambda n: mic[n], ticks - env.ticks)
     for write in (True, False):
@@ -255,10 +259,7 @@ async def mode_toggles(dut):
     env = await start(dut, bound_cycles=400_000)
     rng = env.rng
     ticks = 700
-    mic = white_samples(rng, ticks, scale=3000)
-    env.feed_forward(white_forward(rng, ticks + 64, scale=3000))
-    await env.apply({regs.MU_SHIFT: 5, regs.PREFILL: 4, regs.SNAP_INTERVAL: 40})
-    await env.write(regs.CTRL, ENABLED)
+    mic = await start_adapting(env, ticks, {regs.MU_SHIFT: 5, regs.PREFILL: 4, regs.SNAP_INTERVAL: 40})
     gap = await measure_gap(env, lambda n: mic[n])
 
     # writes that complete in the cycles around a transfer
@@ -286,12 +287,8 @@ async def mode_toggles(dut):
 async def outputs_stalled(dut):
     """Both outputs stalled over many tick times, then one at a time, with the microphone offered throughout."""
     env = await start(dut, bound_cycles=300_000)
-    rng = env.rng
     ticks = 300
-    mic = white_samples(rng, ticks, scale=3000)
-    env.feed_forward(white_forward(rng, ticks + 64, scale=3000))
-    await env.apply({regs.MU_SHIFT: 6, regs.PREFILL: 4})
-    await env.write(regs.CTRL, ENABLED)
+    mic = await start_adapting(env, ticks, {regs.MU_SHIFT: 6, regs.PREFILL: 4})
     env.set_streams("back_to_back", "ahead", 0.0, 0.0)
     env.send(lambda n: mic[n], ticks)
     await env.wait_ticks(10)
