@@ -15,3 +15,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES)
 
 export SYNTH_HIERARCHICAL = 1
+
+# FLOORPLAN
+# About 10,200 um2 of cells, most of them flip-flops of the coefficient and
+# history storage, so the core is sized from a low utilization to leave the
+# router room over the register arrays.
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# TIMING REPAIR
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN = 15
