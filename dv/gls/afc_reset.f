@@ -1,0 +1,1 @@
+lntl_afc_gls_reset_tb.sv
