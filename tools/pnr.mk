@@ -32,6 +32,31 @@ PNR_LAYOUT_CMD = $(PNR_FLOW) NUM_CORES=6 \
 PNR_EQUIVALENCE_CMD = $(PNR_FLOW) EQUIVALENCE_DIR=$(EQUIVALENCE_DIR) PNR_STAGES=$(PNR_STAGES) \
                       pnr-equivalence
 
+# LINTEL-AFC
+# The same steps from syn/afc_config.mk, in a folder of their own.
+AFC_PNR_DIR = $(BUILD)/afc-pnr
+AFC_PNR_WORK = $(AFC_PNR_DIR)/flow
+AFC_PNR_RESULTS = $(AFC_PNR_WORK)/results/asap7/lntl_afc/base
+AFC_PNR_REPORTS = $(AFC_PNR_WORK)/reports/asap7/lntl_afc/base
+AFC_PNR_STAGES = $(AFC_PNR_DIR)/stages
+AFC_EQUIVALENCE_DIR = $(AFC_PNR_DIR)/equivalence
+
+AFC_PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile -f $(PNR_TOOLS_DIR)/synth.mk \
+               -f $(PNR_TOOLS_DIR)/pnr.mk DESIGN_CONFIG=$(PNR_PROJECT)/syn/afc_config.mk FLOW_HOME=$(FLOW_HOME) \
+               WORK_HOME=$(AFC_PNR_WORK) PNR_TOOL=laypnr OPENROAD_EXE=$(LAYPNR_EXE)
+
+AFC_PNR_SYNTH_CMD = rm -rf $(AFC_PNR_STAGES) && \
+                    $(AFC_PNR_FLOW) SYNTH_DIR=$(AFC_PNR_DIR)/synth NUM_CORES=4 \
+                    SYNTH_GATESYN_STAGES=$(AFC_PNR_STAGES) synth-gatesyn
+
+AFC_PNR_LAYOUT_CMD = $(AFC_PNR_FLOW) NUM_CORES=6 \
+                     POST_FLOORPLAN_TCL=$(PNR_TOOLS_DIR)/pnr_floorplan.tcl \
+                     POST_FINAL_REPORT_TCL=$(PNR_PROJECT)/syn/pnr_reports.tcl \
+                     -o $(AFC_PNR_RESULTS)/1_2_yosys.v -o $(AFC_PNR_RESULTS)/1_2_yosys.sdc finish
+
+AFC_PNR_EQUIVALENCE_CMD = $(AFC_PNR_FLOW) EQUIVALENCE_DIR=$(AFC_EQUIVALENCE_DIR) PNR_STAGES=$(AFC_PNR_STAGES) \
+                          pnr-equivalence
+
 # EQUIVALENCE
 # The checker refuses inputs in its working folder and paths through links, so the inputs are
 # copied one folder below it. Only exit status 0 is a proof.

@@ -1,14 +1,15 @@
 #!/usr/bin/env bash
 # Gate-level simulation of the synthesized netlist with the project's RAM models, on the simulator
-# (Poppy): the reset check in four states with every register and RAM word at X, then the cocotb
-# test with a full window in Poppy's compiled two-state mode from a random start state. The
+# (Poppy): the reset check in four states with every register and RAM word at X, then one cocotb
+# test in Poppy's compiled two-state mode from a random start state. The
 # four-state run managed under 25 cycles a second with cocotb, the compiled one 1,400 to 3,900.
-# usage: run_gls.sh BUILD_DIR NETLIST CELL_DIR [reset|test|all]
+# usage: run_gls.sh BUILD_DIR NETLIST CELL_DIR [reset|test|all] [attn|afc]
 set -euo pipefail
 build=$1
 netlist=$2
 cells=$3
 step=${4:-all}
+block=${5:-attn}
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 
@@ -20,8 +21,37 @@ case $step in
     ;;
 esac
 
+# BLOCKS
+# Lintel-AFC has no RAM macro, and its test is the first case of test_afc_top, filtered by name.
+case $block in
+  attn)
+    synth_target="make synth"
+    reset_list=$root/dv/gls/reset.f
+    reset_top=lntl_gls_reset_tb
+    top=lntl_attn
+    extra_sources=(-F "$root/dv/sim/macros.f")
+    test_module=test_gls
+    test_filter=
+    test_path=$root/dv/gls
+    ;;
+  afc)
+    synth_target="make afc-synth"
+    reset_list=$root/dv/gls/afc_reset.f
+    reset_top=lntl_afc_gls_reset_tb
+    top=lntl_afc
+    extra_sources=()
+    test_module=test_afc_top
+    test_filter='^test_afc_top\.main/name=white_a$'
+    test_path=$root/dv/afc:$root/dv/tests/cases
+    ;;
+  *)
+    echo "FAIL: unknown block $block (attn or afc)" >&2
+    exit 1
+    ;;
+esac
+
 if [ ! -f "$netlist" ]; then
-  echo "FAIL: no netlist at $netlist (run make synth first)" >&2
+  echo "FAIL: no netlist at $netlist (run $synth_target first)" >&2
   exit 1
 fi
 
@@ -56,7 +86,7 @@ if [ "$step" = reset ] || [ "$step" = all ]; then
   start=$(date +%s)
   set +e
   poppy sim -nospecify --timescale 1ns/1ps --seed 1 "${four_state_cells[@]}" "$netlist" \
-    -F "$root/dv/gls/reset.f" --top lntl_gls_reset_tb > "$build/reset.log" 2>&1
+    -F "$reset_list" --top "$reset_top" > "$build/reset.log" 2>&1
   status=$?
   set -e
   tail -n 20 "$build/reset.log"
@@ -74,11 +104,11 @@ if [ "$step" = test ] || [ "$step" = all ]; then
   libdir=$(python3 -m cocotb_tools.config --lib-dir)
   harness=$(python3 -m cocotb_tools.config --share)/lib/verilator/verilator.cpp
   start=$(date +%s)
-  poppy verilate -cc --exe -Mdir "$build/obj" --top-module lntl_attn --timescale-override 1ns/1ps \
+  poppy verilate -cc --exe -Mdir "$build/obj" --top-module "$top" --timescale-override 1ns/1ps \
     --vpi --public-flat-rw --prefix Vtop -o Vtop \
     -LDFLAGS "-Wl,-rpath,$libdir -L$libdir -lcocotbvpi_verilator" \
     --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-    "${compiled_cells[@]}" "$netlist" -F "$root/dv/sim/macros.f" "$harness" \
+    "${compiled_cells[@]}" "$netlist" "${extra_sources[@]}" "$harness" \
     > "$build/build.log" 2>&1 || { tail -n 40 "$build/build.log"; echo "FAIL: build" >&2; exit 1; }
   if grep -q "stepped down" "$build/build.log"; then
     cat "$build/build.log"
@@ -89,12 +119,15 @@ if [ "$step" = test ] || [ "$step" = all ]; then
     || { tail -n 40 "$build/build.log"; echo "FAIL: build" >&2; exit 1; }
   built=$(date +%s)
 
-  export COCOTB_TEST_MODULES=test_gls
-  export COCOTB_TOPLEVEL=lntl_attn
+  export COCOTB_TEST_MODULES=$test_module
+  export COCOTB_TOPLEVEL=$top
+  if [ -n "$test_filter" ]; then
+    export COCOTB_TEST_FILTER=$test_filter
+  fi
   export COCOTB_RESULTS_FILE=$build/results.xml
   export PYGPI_PYTHON_BIN=$(cocotb-config --python-bin)
   export GPI_USERS="$(cocotb-config --libpython);$(python3 -m cocotb_tools.config --pygpi-entry-point)"
-  export PYTHONPATH=$root/dv/gls:$root/dv/model:$root/dv/lib${PYTHONPATH:+:$PYTHONPATH}
+  export PYTHONPATH=$test_path:$root/dv/model:$root/dv/lib${PYTHONPATH:+:$PYTHONPATH}
   export COCOTB_RANDOM_SEED=${COCOTB_RANDOM_SEED:-1}
   seed=${SIM_SEED:-1}
   cd "$build"
