@@ -24,7 +24,7 @@ COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
 
 .PHONY: test-afc afc-accuracy test-afc-units test-afc-top $(addprefix test-afc-unit-,$(AFC_UNIT_BENCHES)) \
         $(addprefix test-afc-top-,$(AFC_TOP_MODULES))
-.PHONY: lint-afc-verilator lint-afc-slang elab-afc afc-synth
+.PHONY: lint-afc-verilator lint-afc-slang elab-afc afc-synth afc-pnr afc-gls
 .PHONY: flow-home ci formal mutants mutants-proofs lint lint-verilator lint-slang elab synth pnr gls coverage \
         coverage-runs test test-model accuracy test-units test-top $(addprefix test-unit-,$(UNIT_BENCHES)) \
         $(addprefix test-top-,$(TOP_MODULES)) clean
@@ -87,11 +87,25 @@ pnr: flow-home
 	$(PNR_EQUIVALENCE_CMD) || status=1; \
 	exit $$status
 
+# The same for Lintel-AFC, from syn/afc_config.mk and syn/afc_constraints.sdc.
+afc-pnr: flow-home
+	$(AFC_PNR_SYNTH_CMD)
+	$(AFC_PNR_LAYOUT_CMD)
+	status=0; \
+	python3 syn/pnr_check.py --reports $(AFC_PNR_REPORTS) --out $(AFC_PNR_DIR) || status=1; \
+	$(AFC_PNR_EQUIVALENCE_CMD) || status=1; \
+	exit $$status
+
 # GATE-LEVEL SIMULATION
 # The netlist of the last synthesis run, started from X: the reset check, then one top-level test
 # with a full window (GLS_STEP=reset or test runs one of them). Not part of CI.
 gls: flow-home
 	$(GLS_CMD)
+
+# The netlist of the last make afc-synth: the reset check, then test_afc_top's first test
+# (AFC_GLS_STEP=reset or test runs one of them). Not part of CI.
+afc-gls: flow-home
+	$(AFC_GLS_CMD)
 
 # TESTS
 # The longest runs first, measured on a clean clone, so that make -j does not end on one of them alone.
