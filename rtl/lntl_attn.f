@@ -1,5 +1,6 @@
 lntl_tab_pkg.sv
 lntl_pkg.sv
+lntl_smax_pkg.sv
 lntl_slice_if.sv
 lntl_kv_if.sv
 lntl_sum_if.sv
@@ -15,6 +16,7 @@ lntl_reg_if.sv
 lntl_wctl_if.sv
 lntl_ctl_pkg.sv
 lntl_post_if.sv
+lntl_smax_ring_if.sv
 lntl_secded_enc.sv
 lntl_secded_dec.sv
 lntl_ram_line.sv
@@ -27,6 +29,10 @@ lntl_split_add.sv
 lntl_lns8_lin.sv
 lntl_lns8_log.sv
 lntl_mac.sv
+lntl_smax_score.sv
+lntl_smax_weight.sv
+lntl_smax_sum.sv
+lntl_smax_quotient.sv
 lntl_smax.sv
 lntl_post_norm.sv
 lntl_post_mask.sv

@@ -180,7 +180,7 @@ module lntl_smax_chk
 
   // The score side has no record gate of its own, which is safe only while this holds.
   a_blocks_hold_entries :
-  assert property (@(posedge clk_i) disable iff (!checks_on) blocks_q <= (RecordW + 1)'(used_q))
+  assert property (@(posedge clk_i) disable iff (!checks_on) blocks_q <= (RecordW + 1)'(u_score.used_q))
   else $error("a block in flight holds no entry of the score ring");
 
   a_credit_bound :
@@ -266,13 +266,13 @@ bind lntl_smax lntl_smax_chk #(
     .ovec_data  (ovec.data),
     .abort      (abort.abort),
     .idle       (abort.idle),
-    .value_take (value_take),
-    .counted    (counted),
-    .weight_exp (weight_exp),
-    .used_q     (used_q),
-    .blocks_q   (blocks_q),
-    .credit_q   (credit_q),
-    .out_count  (u_out_queue.count_q),
-    .den_write  (high_q.valid),
-    .den_q      (den_q)
+    .value_take (u_weight.value_take),
+    .counted    (u_weight.counted),
+    .weight_exp (u_weight.weight_exp),
+    .used_q     (u_score.used_q),
+    .blocks_q   (u_score.blocks_q),
+    .credit_q   (u_weight.credit_q),
+    .out_count  (u_quotient.u_out_queue.count_q),
+    .den_write  (u_sum.high_q.valid),
+    .den_q      (u_sum.den_q)
 );
