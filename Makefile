@@ -11,11 +11,11 @@ UNIT_BENCHES := mac smax kvpage
 TOP_MODULES := test_top test_top_abort test_top_accuracy test_top_errors test_top_regs test_top_review \
                test_top_review_deadline test_top_weight_errors test_top_recovery_kv_early \
                test_top_recovery_kv_late test_top_recovery_reload test_top_recovery_deadline test_top_cover \
-               test_top_mutants test_top_review2 test_top_coverage test_top_stress
+               test_top_deadline_boundary test_top_extremes test_top_review2 test_top_coverage test_top_stress
 # Under Verilator the top-level tests run on the block, with the clock driven from Python.
 AFC_RTL_LIST := rtl/lntl_afc.f
 AFC_UNIT_BENCHES := lane
-AFC_TOP_MODULES := test_afc_top test_afc_corners test_afc_review test_afc_mutants
+AFC_TOP_MODULES := test_afc_top test_afc_corners test_afc_review test_afc_startup
 # Under Verilator the top-level tests run on the block, with the clock driven from Python.
 TOP_BENCH := lntl_attn
 SIM_TOP_BENCH := lntl_attn_tb  # clock generated in the simulator, about twice as fast as from Python

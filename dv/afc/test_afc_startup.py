@@ -111,7 +111,6 @@ def offered_after(env, mic, last_addr, offset):
     return samples
 
 
-# mutant table row 62
 # (write waiting over the walk, microphone offered from this many cycles after the last setting)
 SETUP_CASES = ((regs.COEF_DATA, 0), (regs.COEF_DATA, 1), (regs.COEF_DATA, 2), (regs.CTRL, 0), (regs.CTRL, 1),
                (regs.CTRL, 2))
@@ -159,7 +158,6 @@ async def second_tick_uses_first_pass(dut):
 
 
 # SNAPSHOT INTERVAL COUNTED FROM RESET
-# mutant table row 63
 SNAP_INTERVALS = (3, 4, 5)
 SNAP_RUN = 40
 PATH_TAPS = 8
