@@ -18,7 +18,8 @@ that runs past its time limit is a time-out, never a pass. A row that is neither
 killed, equivalent nor waived fails the run, unless dv/known_issues.txt lists it as
 mutant.ID with its reason: it is still run, printed as a known issue and counted
 apart.
-Usage: run.py [--units PREFIX,...] [--ids N,...] [--proofs] [--jobs N] [--build DIR]
+Usage: run.py [--units PREFIX,...] [--ids N,...] [--proofs] [--baseline] [--jobs N] [--build DIR]
+              [--table CSV]
 """
 
 import argparse
@@ -26,6 +27,7 @@ import csv
 import io
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -52,7 +54,9 @@ def copy_tree(target):
         shutil.rmtree(target)
     target.mkdir(parents=True)
     for source in ROOT.iterdir():
-        if source.name in SKIP_PARTS or target.resolve().is_relative_to(source.resolve()):
+        if source.name in SKIP_PARTS or source.name.startswith("build-"):
+            continue
+        if target.resolve().is_relative_to(source.resolve()):
             continue
         if source.is_dir():
             shutil.copytree(source, target / source.name, symlinks=True,
@@ -137,22 +141,69 @@ def known_issues():
     return {line.split()[0] for line in lines if line and not line.startswith("#")}
 
 
-def outcome(build):
-    """A failure of a test that already fails unmutated (a known issue) is no kill."""
+def checker_names():
+    """The labels and messages of the bound checkers' assertions, as one pattern for a log line's end.
+
+    The simulator ends a report of a failed assertion with its message, or with its hierarchical
+    name, whose last part is the label."""
+    labels, messages = set(), set()
+    for path in (ROOT / "dv" / "checkers").glob("*.sv"):
+        text = path.read_text()
+        labels.update(re.findall(r"\b(\w+)\s*:\s*assert\s+property\b", text))
+        for message in re.findall(r'\$error\(\s*"((?:[^"\\]|\\.)*)"', text):
+            parts = re.split(r"%\d*[a-zA-Z]", message)
+            messages.add(".*?".join(re.escape(part) for part in parts))
+    if not labels:
+        raise SystemExit("FAIL: no labelled assertion found in dv/checkers")
+    names = [rf"\.(?:{'|'.join(sorted(labels))})"] + sorted(messages)
+    return re.compile(rf"(?:{'|'.join(names)})\s*$")
+
+
+CHECKER_NAMES = checker_names()
+
+
+def assertion_fired(build):
+    """True when a log of the run reports a failed assertion of a bound checker."""
+    for log in build.rglob("*.log"):
+        with log.open(errors="replace") as handle:
+            if any(CHECKER_NAMES.search(line) for line in handle):
+                return True
+    return False
+
+
+def outcome(build, status):
+    """The row's result and, for a kill, what caught it (test, assertion or both).
+
+    A failure of a test that already fails unmutated (a known issue) is no kill. A failed assertion
+    makes the simulator exit non-zero and is a kill whether the results file is whole, partial or
+    missing. A run that exits non-zero with neither is an error, never a kill or a pass."""
     results = list(build.rglob("results.xml"))
-    if not results:
-        return "no-build"
     known = known_issues()
     cases = 0
+    failed = broken = False
     for result in results:
-        root = ET.parse(result).getroot()
+        try:
+            root = ET.parse(result).getroot()
+        except ET.ParseError:
+            broken = True
+            continue
         for case in root.iter("testcase"):
             cases += 1
             name = f"{case.get('classname')}.{case.get('name')}"
-            failed = case.find("failure") is not None or case.find("error") is not None
-            if failed and name not in known:
-                return "killed"
-    return "survived" if cases else "no test"
+            bad = case.find("failure") is not None or case.find("error") is not None
+            failed = failed or (bad and name not in known)
+    fired = status != 0 and assertion_fired(build)
+    if failed or fired:
+        return "killed", " and ".join(how for how, seen in (("test", failed), ("assertion", fired)) if seen)
+    if not results:
+        return "no-build", ""
+    if broken:
+        return "error: a results file does not parse", ""
+    if not cases:
+        return "no test", ""
+    if status != 0:
+        return f"error: exit status {status} with every test passed and no failed assertion", ""
+    return "survived", ""
 
 
 def waivers():
@@ -292,6 +343,7 @@ def run_one(row, build, commit, baseline=False):
     copy_tree(target)
     start = time.monotonic()
     number = int(row["line"]) if baseline else apply(target, row, commit)
+    caught = ""
     if number is None:
         result = "line gone"
     elif row["test"].startswith(PROOFS):
@@ -305,15 +357,16 @@ def run_one(row, build, commit, baseline=False):
             env["COCOTB_TEST_FILTER"] = rf"\.(?:{names})$"
         with (target / "run.log").open("w") as log:
             try:
-                subprocess.run(["make", "-C", str(target), make_target, f"BUILD={target}/build"],
-                               stdout=log, stderr=subprocess.STDOUT, timeout=TIME_LIMIT, env=env)
-                result = outcome(target / "build")
+                run = subprocess.run(["make", "-C", str(target), make_target, f"BUILD={target}/build"],
+                                     stdout=log, stderr=subprocess.STDOUT, timeout=TIME_LIMIT, env=env)
+                result, caught = outcome(target / "build", run.returncode)
             except subprocess.TimeoutExpired:
                 result = "timeout"
     seconds = time.monotonic() - start
-    print(f"mutant {row['id']} {row['file']}:{number or row['line']} {row['test']}: {result} "
+    how = f" by {caught}" if caught else ""
+    print(f"mutant {row['id']} {row['file']}:{number or row['line']} {row['test']}: {result}{how} "
           f"({seconds:.0f} s)", flush=True)
-    return result, seconds
+    return result, caught, seconds
 
 
 def main():
@@ -325,8 +378,10 @@ def main():
                         help="run the selected rows' tests on unmutated copies; every one must pass")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--build", default=os.environ.get("BUILD", str(ROOT / "build")))
+    parser.add_argument("--table", default=str(TABLE),
+                        help="another table with the same ids, such as an earlier version for a time comparison")
     args = parser.parse_args()
-    with TABLE.open() as handle:
+    with Path(args.table).open() as handle:
         rows = list(csv.DictReader(handle))
     if args.units:
         prefixes = tuple(args.units.split(","))
@@ -355,13 +410,15 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, build, commits.get(row["id"]), args.baseline), rows))
     if args.baseline:
-        bad = [row["id"] for row, (result, _) in zip(rows, results) if result != "survived"]
+        bad = [row["id"] for row, (result, _, _) in zip(rows, results) if result != "survived"]
         print(f"baseline: {len(rows) - len(bad)} unmutated runs passed" + (f", failed: {bad}" if bad else ""))
         return 1 if bad else 0
     known = known_issues()
     failures = 0
     listed = 0
-    for row, (result, _) in zip(rows, results):
+    for row, (result, caught, _) in zip(rows, results):
+        if result == "killed" and caught != row.get("caught", caught):
+            print(f"mutant {row['id']} caught by {caught}, the table says {row['caught'] or 'nothing'}")
         if result in ("killed", "equivalent"):
             continue
         if result == "survived" and row["id"] in waived:
@@ -373,9 +430,14 @@ def main():
             continue
         print(f"FAIL: mutant {row['id']} {result}")
         failures += 1
-    busy = sum(seconds for _, seconds in results)
+    by_assertion = sum(1 for result, caught, _ in results if result == "killed" and "assertion" in caught)
+    alone = sum(1 for result, caught, _ in results if result == "killed" and caught == "assertion")
+    busy = sum(seconds for _, _, seconds in results)
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"{by_assertion} kills with a failed assertion, {alone} of them by the assertion alone")
     print(f"{len(rows) - failures - listed} passed, {listed} known issues, {failures} failed, "
-          f"{time.monotonic() - start:.0f} s wall, {busy:.0f} s of runs at {args.jobs} jobs")
+          f"{time.monotonic() - start:.0f} s wall, {busy:.0f} s of runs at {args.jobs} jobs, "
+          f"{usage.ru_utime + usage.ru_stime:.0f} s CPU")
     return 1 if failures else 0
 
 
