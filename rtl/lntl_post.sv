@@ -28,6 +28,8 @@ module lntl_post
   localparam int unsigned DestPtrW = $clog2(DestDepth);
   localparam int unsigned DestCountW = $clog2(DestDepth + 1);
   localparam int unsigned SliceIdxW = $clog2(FfnDim / Lanes);
+  localparam int unsigned VecSliceIdxW = $clog2(NetDim / Lanes);
+  localparam int unsigned HeadW = $clog2(Heads);
   localparam logic [SliceIdxW-1:0] LastSliceVec = SliceIdxW'(NetDim / Lanes - 1);
   localparam logic [SliceIdxW-1:0] LastSliceFfn = SliceIdxW'(FfnDim / Lanes - 1);
 
@@ -90,9 +92,9 @@ module lntl_post
 
   always_comb begin
     unique case (act_vec)
-      VecF: act.data = f_q[slice_q[1:0]*SliceW+:SliceW];
-      VecH: act.data = h[slice_q[1:0]*SliceW+:SliceW];
-      VecO: act.data = o_q[slice_q[1:0]*SliceW+:SliceW];
+      VecF: act.data = f_q[slice_q[VecSliceIdxW-1:0]*SliceW+:SliceW];
+      VecH: act.data = h[slice_q[VecSliceIdxW-1:0]*SliceW+:SliceW];
+      VecO: act.data = o_q[slice_q[VecSliceIdxW-1:0]*SliceW+:SliceW];
       default: act.data = u_q[slice_q*SliceW+:SliceW];
     endcase
   end
@@ -224,7 +226,7 @@ module lntl_post
   );
 
   // ATTENTION OUTPUT
-  logic [1:0] o_count_q;
+  logic [HeadW-1:0] o_count_q;
   logic o_done_q;
 
   assign ovec.ready = 1'b1;
@@ -240,7 +242,7 @@ module lntl_post
       o_count_q <= '0;
       o_done_q  <= 1'b0;
     end else begin
-      o_done_q <= ovec.valid && o_count_q == 2'(Heads - 1);
+      o_done_q <= ovec.valid && o_count_q == HeadW'(Heads - 1);
       if (ovec.valid) begin
         o_count_q <= o_count_q + 1'b1;
       end

@@ -28,7 +28,8 @@ module lntl_post_mask
 );
 
   localparam int unsigned Slots = 2;
-  localparam int unsigned BeatW = 2;
+  localparam int unsigned Beats = NetDim / Lanes;
+  localparam int unsigned BeatW = $clog2(Beats);
   localparam int unsigned SigmoidSteps = 8;
 
   typedef enum logic [1:0] {
@@ -125,7 +126,7 @@ module lntl_post_mask
   logic [BeatW-1:0] beat_q;
   logic beat_done;
 
-  assign beat_done = m_axis_tvalid && m_axis_tready && beat_q == BeatW'(3);
+  assign beat_done = m_axis_tvalid && m_axis_tready && beat_q == BeatW'(Beats - 1);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -191,7 +192,7 @@ module lntl_post_mask
   end
 
   assign m_axis_tvalid = rst_ni && slot_state_q[read_ptr_q] == SlotFull;
-  assign m_axis_tlast  = beat_q == BeatW'(3);
+  assign m_axis_tlast  = beat_q == BeatW'(Beats - 1);
   assign m_axis_tuser  = {slot_fallback_q[read_ptr_q], slot_seq_q[read_ptr_q]};
 
 endmodule

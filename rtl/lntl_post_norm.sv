@@ -29,6 +29,14 @@ module lntl_post_norm
   localparam int unsigned TotalW = 24;
   localparam int unsigned Exp2W = 13;  // doubled exponents and their sums
   localparam int unsigned MeanSquareBias = 8 * (FracBits + $clog2(NetDim));  // 176 eighths
+  localparam int unsigned LaneW = $clog2(Lanes);
+  localparam int unsigned GainCountW = $clog2(Groups + 1);
+  localparam int unsigned TreeLevels = $clog2(Lanes);
+  localparam int unsigned LeadW = $clog2(AccW);
+  localparam int unsigned MantW = 16;  // fraction bits below the leading one
+  localparam int unsigned RoundW = 4;  // rounded fraction in eighths, 0..8
+  localparam int unsigned EighthW = 3;
+  localparam int unsigned DropW = $clog2(TermW + 1);
 
   typedef logic [NetIndexW-1:0] row_idx_t;
   typedef logic signed [Exp2W-1:0] exp2_t;
@@ -44,22 +52,22 @@ module lntl_post_norm
   } norm_state_e;
 
   // WIDE EXPONENT HELPERS
-  function automatic logic [4:0] lead_one(logic [31:0] value);
-    logic [4:0] lead;
+  function automatic logic [LeadW-1:0] lead_one(logic [AccW-1:0] value);
+    logic [LeadW-1:0] lead;
     lead = '0;
-    for (int b = 0; b < 32; b++) begin
+    for (int b = 0; b < AccW; b++) begin
       if (value[b]) begin
-        lead = 5'(b);
+        lead = LeadW'(b);
       end
     end
     return lead;
   endfunction
 
-  function automatic logic [15:0] mantissa(logic [31:0] value, logic [4:0] lead);
+  function automatic logic [MantW-1:0] mantissa(logic [AccW-1:0] value, logic [LeadW-1:0] lead);
     return 16'((value << (5'd31 - lead)) >> 15);
   endfunction
 
-  function automatic wide_exp_t join_exp(logic [4:0] lead, logic [3:0] frac);
+  function automatic wide_exp_t join_exp(logic [LeadW-1:0] lead, logic [RoundW-1:0] frac);
     return wide_exp_t'({lead, 3'b000}) - wide_exp_t'(128) + wide_exp_t'(frac);
   endfunction
 
@@ -67,12 +75,12 @@ module lntl_post_norm
   function automatic logic [TermW-1:0] square_term(exp2_t diff);
     exp2_t whole;
     exp2_t drop;
-    whole = diff >>> 3;
+    whole = diff >>> EighthW;
     drop  = -whole;
     if (drop > exp2_t'(TermW)) begin
       return '0;
     end
-    return TermW'(EXP_TABLE[diff[2:0]] >> drop[4:0]);
+    return TermW'(EXP_TABLE[diff[EighthW-1:0]] >> drop[DropW-1:0]);
   endfunction
 
   // STATE
@@ -83,7 +91,7 @@ module lntl_post_norm
   wide_exp_t top_q;
   logic top_valid_q;
   slice_t gain_q[Groups];
-  logic [2:0] gain_count_q;
+  logic [GainCountW-1:0] gain_count_q;
   vec_t h_q;
 
   // X PIPELINE
@@ -108,7 +116,7 @@ module lntl_post_norm
   logic e2_last_q;
   logic e2_neg_q;
   logic e2_zero_q;
-  logic [31:0] e2_mag_q;
+  logic [AccW-1:0] e2_mag_q;
 
   logic e3_valid_q;
   row_idx_t e3_row_q;
@@ -116,8 +124,8 @@ module lntl_post_norm
   logic e3_last_q;
   logic e3_neg_q;
   logic e3_zero_q;
-  logic [4:0] e3_lead_q;
-  logic [15:0] e3_mant_q;
+  logic [LeadW-1:0] e3_lead_q;
+  logic [MantW-1:0] e3_mant_q;
 
   logic e4_valid_q;
   logic e4_first_q;
@@ -225,7 +233,7 @@ module lntl_post_norm
   assign x_done_o   = x_done_q;
 
   // GAIN
-  assign gain.ready = gain_count_q != 3'(Groups);
+  assign gain.ready = gain_count_q != GainCountW'(Groups);
 
   // NORM CONTROL
   norm_state_e state_q;
@@ -256,17 +264,17 @@ module lntl_post_norm
   logic [TermW+1:0] tree2_q[Lanes/4];
   logic [TermW+2:0] tree3_q[Lanes/8];
   logic [TermW+3:0] tree4_q;
-  logic [3:0] tree_valid_q;
-  logic [3:0] tree_last_q;
+  logic [TreeLevels-1:0] tree_valid_q;
+  logic [TreeLevels-1:0] tree_last_q;
   logic [TotalW-1:0] total_q;
   logic total_done_q;
 
   always_ff @(posedge clk_i) begin
     for (int m = 0; m < Lanes; m++) begin
-      if (zero_q[{group_q, 4'(m)}]) begin
+      if (zero_q[{group_q, LaneW'(m)}]) begin
         term_q[m] <= '0;
       end else begin
-        term_q[m] <= square_term(exp2_t'(exp_q[{group_q, 4'(m)}]) * 2 - exp2_t'(top_q) * 2);
+        term_q[m] <= square_term(exp2_t'(exp_q[{group_q, LaneW'(m)}]) * 2 - exp2_t'(top_q) * 2);
       end
     end
     for (int m = 0; m < Lanes / 2; m++) begin
@@ -292,32 +300,33 @@ module lntl_post_norm
     end else begin
       term_valid_q <= state_q == NormSum;
       term_last_q  <= state_q == NormSum && group_q == GroupW'(Groups - 1);
-      tree_valid_q <= {tree_valid_q[2:0], term_valid_q};
-      tree_last_q  <= {tree_last_q[2:0], term_last_q};
+      tree_valid_q <= {tree_valid_q[TreeLevels-2:0], term_valid_q};
+      tree_last_q  <= {tree_last_q[TreeLevels-2:0], term_last_q};
       total_done_q <= tree_valid_q[3] && tree_last_q[3];
       if (state_q == NormGain) begin
         total_q <= '0;
-      end else if (tree_valid_q[3]) begin
+      end else if (tree_valid_q[TreeLevels-1]) begin
         total_q <= total_q + TotalW'(tree4_q);
       end
     end
   end
 
   // SCALE
-  logic [4:0] total_lead_q;
-  logic [15:0] total_mant_q;
+  logic [LeadW-1:0] total_lead_q;
+  logic [MantW-1:0] total_mant_q;
   exp2_t top_bias_q;
   exp2_t rms2_q;  // twice log2 of the RMS, in eighths
 
   // rms2 = 2 top + wide_exp(total) - 48, and the wide exponent is 8 lead - 128 + frac
   always_ff @(posedge clk_i) begin
     if (state_q == NormLead) begin
-      total_lead_q <= lead_one(32'(total_q));
-      total_mant_q <= mantissa(32'(total_q), lead_one(32'(total_q)));
+      total_lead_q <= lead_one(AccW'(total_q));
+      total_mant_q <= mantissa(AccW'(total_q), lead_one(AccW'(total_q)));
       top_bias_q   <= exp2_t'(top_q) * 2 - exp2_t'(MeanSquareBias);
     end
     if (state_q == NormScale) begin
-      rms2_q <= exp2_t'({total_lead_q, 3'b000}) + exp2_t'(round_frac(total_mant_q)) + top_bias_q;
+      rms2_q <= exp2_t'({total_lead_q, EighthW'(0)}) + exp2_t'(round_frac(total_mant_q)) +
+          top_bias_q;
     end
   end
 
@@ -351,9 +360,9 @@ module lntl_post_norm
   always_ff @(posedge clk_i) begin
     out_group_q <= group_q;
     for (int m = 0; m < Lanes; m++) begin
-      out_exp_q[m]  <= exp_q[{group_q, 4'(m)}];
-      out_neg_q[m]  <= neg_q[{group_q, 4'(m)}];
-      out_zero_q[m] <= zero_q[{group_q, 4'(m)}];
+      out_exp_q[m]  <= exp_q[{group_q, LaneW'(m)}];
+      out_neg_q[m]  <= neg_q[{group_q, LaneW'(m)}];
+      out_zero_q[m] <= zero_q[{group_q, LaneW'(m)}];
     end
     out_gain_q <= gain_q[group_q];
     if (out_valid_q) begin
@@ -384,7 +393,7 @@ module lntl_post_norm
           end
         end
         NormGain: begin
-          if (gain_count_q == 3'(Groups)) begin
+          if (gain_count_q == GainCountW'(Groups)) begin
             state_q <= NormSum;
           end
         end
