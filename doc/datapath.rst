@@ -74,6 +74,32 @@ and ``meta.pass_last`` closes the block and the head. We accept a block's
 values only after all of its scores are in, because the weights need the
 block's maximum.
 
+The softmax is four units along its pipeline. ``lntl_smax`` keeps the ports
+of the whole and only connects the units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Work
+   * - ``lntl_smax_score``
+     - score ring, block and running maxima, block records, and the selects
+       that read an entry and a record for the value side
+   * - ``lntl_smax_weight``
+     - value intake, output credits and stages 1 to 3
+   * - ``lntl_smax_sum``
+     - stages 4 to 6, the block sums and the head sums
+   * - ``lntl_smax_quotient``
+     - the converters, the divide and the output queue
+
+The score and value units meet at ``lntl_smax_ring_if``. The value unit sends
+the ring entry of its next value, the record of the block it reads, and a
+pulse for every value taken and every block end. The score unit returns the
+entry's score and ``ok`` bit and the record with its done bit. The later
+units pass their stage registers on plain ports. The sizes, the block record
+and the stage tag are in ``lntl_smax_pkg``. The softmax is idle when all of
+its units are.
+
 Score side
 ~~~~~~~~~~
 
