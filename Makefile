@@ -15,7 +15,7 @@ TOP_MODULES := test_top test_top_abort test_top_accuracy test_top_errors test_to
 # Under Verilator the top-level tests run on the block, with the clock driven from Python.
 AFC_RTL_LIST := rtl/lntl_afc.f
 AFC_UNIT_BENCHES := lane
-AFC_TOP_MODULES := test_afc_top test_afc_corners test_afc_review test_afc_startup
+AFC_TOP_MODULES := test_afc_top test_afc_corners test_afc_review test_afc_startup test_afc_cover
 # Under Verilator the top-level tests run on the block, with the clock driven from Python.
 TOP_BENCH := lntl_attn
 SIM_TOP_BENCH := lntl_attn_tb  # clock generated in the simulator, about twice as fast as from Python
@@ -152,28 +152,45 @@ $(addprefix test-afc-top-,$(AFC_TOP_MODULES)): test-afc-top-%:
 
 # COVERAGE
 # Every unit bench and top-level module runs as its own target under Verilator, the top-level ones
-# on one shared model. The runs go on past a failure (make -k), so that the report shows what was
-# reached, and the target then fails.
+# of each block on one shared model. The runs go on past a failure (make -k), so that the report
+# shows what was reached, and the target then fails.
+# make test runs every module of TOP_MODULES and AFC_TOP_MODULES. Coverage runs only the modules
+# named here, the cheapest set measured to reach the figures and every cover point of both blocks
+# (the coverage section of the verification notes gives the measurement).
+COVERAGE_MODULES := test_top_cover test_top_coverage test_top_regs test_top_review2 test_top_review_deadline \
+                    test_top_weight_errors test_top_extremes test_top_deadline_boundary test_top_errors_in_flight \
+                    test_afc_top test_afc_corners test_afc_review test_afc_startup test_afc_cover
+COVERAGE_ATTN_MODULES := $(filter $(TOP_MODULES),$(COVERAGE_MODULES))
+COVERAGE_AFC_MODULES := $(filter $(AFC_TOP_MODULES),$(COVERAGE_MODULES))
 COVERAGE_UNITS := $(addprefix coverage-unit-,$(UNIT_BENCHES))
 COVERAGE_TOPS := $(addprefix coverage-top-,$(TOP_MODULES))
+COVERAGE_AFC_UNITS := $(addprefix coverage-afc-unit-,$(AFC_UNIT_BENCHES))
+COVERAGE_AFC_TOPS := $(addprefix coverage-afc-top-,$(AFC_TOP_MODULES))
 COVERAGE_TOP_MODEL = $(COVERAGE_DIR)/top-model
-.PHONY: $(COVERAGE_UNITS) $(COVERAGE_TOPS)
+COVERAGE_AFC_TOP_MODEL = $(COVERAGE_DIR)/afc-top-model
+.PHONY: coverage-afc-runs $(COVERAGE_UNITS) $(COVERAGE_TOPS) $(COVERAGE_AFC_UNITS) $(COVERAGE_AFC_TOPS)
 COVERAGE_SOURCES := dv/coverage/public.vlt $(wildcard rtl/*.sv rtl/*.f dv/checkers/*.sv dv/checkers/*.f dv/sim/*.sv dv/sim/*.f dv/top/*.sv dv/top/*.f)
+COVERAGE_AFC_SOURCES := $(wildcard rtl/*.sv rtl/*.f dv/checkers/lntl_afc_*.sv dv/checkers/lntl_afc_*.f dv/afc/*.f dv/coverage/*.f)
 
 coverage:
 	@start=$$(date +%s); status=0; \
 	$(MAKE) --no-print-directory -k coverage-runs || status=1; \
-	python3 dv/coverage/report.py --rtl $(RTL_LIST) --exclude dv/coverage/exclusions.txt \
-	  --points dv/coverage/points.txt --known dv/known_issues.txt --out $(COVERAGE_DIR)/report \
-	  --model $(COVERAGE_TOP_MODEL) \
-	  $(foreach u,$(UNIT_BENCHES),$(COVERAGE_DIR)/unit-$(u)) \
-	  $(foreach m,$(TOP_MODULES),$(COVERAGE_DIR)/top-$(m)) || status=1; \
+	python3 dv/coverage/report.py --exclude dv/coverage/exclusions.txt --known dv/known_issues.txt \
+	  --out $(COVERAGE_DIR)/report --model $(COVERAGE_TOP_MODEL) --model $(COVERAGE_AFC_TOP_MODEL) \
+	  --block attn $(RTL_LIST) dv/coverage/points.txt u_attn_cov total \
+	  --block afc $(AFC_RTL_LIST) dv/coverage/afc_points.txt u_afc_cov every-file \
+	  --runs attn $(foreach u,$(UNIT_BENCHES),$(COVERAGE_DIR)/unit-$(u)) \
+	    $(foreach m,$(COVERAGE_ATTN_MODULES),$(COVERAGE_DIR)/top-$(m)) \
+	  --runs afc $(foreach u,$(AFC_UNIT_BENCHES),$(COVERAGE_DIR)/afc-unit-$(u)) \
+	    $(foreach m,$(COVERAGE_AFC_MODULES),$(COVERAGE_DIR)/afc-top-$(m)) || status=1; \
 	echo "coverage: $$(( $$(date +%s) - start )) s wall time" | tee -a $(COVERAGE_DIR)/report/summary.txt; \
 	exit $$status
 
-# The shared model first, since every top-level run waits for it, then the longest runs.
-coverage-runs: $(COVERAGE_TOP_MODEL)/Vtop $(addprefix coverage-top-,$(TOP_LONGEST)) $(COVERAGE_UNITS) \
-               $(COVERAGE_TOPS)
+# The shared models first, since every top-level run waits for one, then the longest runs.
+coverage-runs: $(COVERAGE_TOP_MODEL)/Vtop $(COVERAGE_AFC_TOP_MODEL)/Vtop coverage-unit-kvpage \
+               $(addprefix coverage-top-,$(filter $(COVERAGE_ATTN_MODULES),$(TOP_LONGEST))) \
+               $(addprefix coverage-top-,$(COVERAGE_ATTN_MODULES)) \
+               $(addprefix coverage-afc-top-,$(COVERAGE_AFC_MODULES)) $(COVERAGE_UNITS) $(COVERAGE_AFC_UNITS)
 
 $(COVERAGE_UNITS): coverage-unit-%:
 	$(COVERAGE_RUN) build $(COVERAGE_DIR)/unit-$*/obj tb_$* dv/units/$*/tb_$*.f --public-flat-rw
@@ -184,6 +201,23 @@ $(COVERAGE_TOP_MODEL)/Vtop: $(COVERAGE_SOURCES)
 
 $(COVERAGE_TOPS): coverage-top-%: $(COVERAGE_TOP_MODEL)/Vtop
 	$(COVERAGE_RUN) run $(COVERAGE_TOP_MODEL) $(COVERAGE_DIR)/top-$* $(TOP_BENCH) $* $(ROOT)/dv/top
+
+# the AFC alone, for a look at its coverage (the report of make coverage needs both blocks)
+coverage-afc-runs: $(COVERAGE_AFC_TOP_MODEL)/Vtop $(addprefix coverage-afc-top-,$(COVERAGE_AFC_MODULES)) \
+                   $(COVERAGE_AFC_UNITS)
+
+$(COVERAGE_AFC_UNITS): coverage-afc-unit-%:
+	$(COVERAGE_RUN) build $(COVERAGE_DIR)/afc-unit-$*/obj tb_afc_$* dv/afc/$*/tb_afc_$*.f --public-flat-rw
+	$(COVERAGE_RUN) run $(COVERAGE_DIR)/afc-unit-$*/obj $(COVERAGE_DIR)/afc-unit-$* tb_afc_$* test_afc_$* \
+	  $(ROOT)/dv/afc/$*:$(ROOT)/dv/tests/cases
+
+# The file list adds the AFC's cover module to the bench, since only this model counts it.
+$(COVERAGE_AFC_TOP_MODEL)/Vtop: $(COVERAGE_AFC_SOURCES)
+	$(COVERAGE_RUN) build $(COVERAGE_AFC_TOP_MODEL) lntl_afc dv/coverage/afc_top_cov.f
+
+$(COVERAGE_AFC_TOPS): coverage-afc-top-%: $(COVERAGE_AFC_TOP_MODEL)/Vtop
+	$(COVERAGE_RUN) run $(COVERAGE_AFC_TOP_MODEL) $(COVERAGE_DIR)/afc-top-$* lntl_afc $* \
+	  $(ROOT)/dv/afc:$(ROOT)/dv/tests/cases
 
 # FORMAL
 # Every task is a run of its own, so that make -j can run them side by side. A task that is not

@@ -10,6 +10,11 @@ shift
 root=$(cd "$(dirname "$0")/../.." && pwd)
 jobs=${COVERAGE_JOBS:-2}
 
+# user and system seconds that /usr/bin/time wrote, summed
+cpu_seconds() {
+  awk 'END { if (NF == 2) printf "%.0f", $1 + $2; else printf "unknown" }' "$1"
+}
+
 build() {
   local model=$1 top=$2 filelist=$3
   shift 3
@@ -35,7 +40,7 @@ run() {
   model=$(cd "$model" && pwd)
   mkdir -p "$dir"
   dir=$(cd "$dir" && pwd)
-  rm -f "$dir/results.xml" "$dir/coverage.dat" "$dir/status" "$dir/time.txt"
+  rm -f "$dir/results.xml" "$dir/coverage.dat" "$dir/status" "$dir/time.txt" "$dir/cpu.txt"
   # a seed of its own for every module, so that no two runs start from the same state
   seed=$(( ${SIM_SEED:-1} + $(printf '%s' "$module" | cksum | cut -d' ' -f1) % 100000 ))
 
@@ -50,12 +55,13 @@ run() {
   cd "$dir"
   start=$(date +%s)
   set +e
-  "$model/Vtop" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  /usr/bin/time -f "%U %S" -o "$dir/cpu.txt" "$model/Vtop" +verilator+rand+reset+2 +verilator+seed+"$seed" \
     +verilator+coverage+file+"$dir/coverage.dat" > "$dir/sim.log" 2>&1
   status=$?
   set -e
   tail -n 40 "$dir/sim.log"
-  echo "$module: run $(($(date +%s) - start)) s, Verilator seed $seed" | tee "$dir/time.txt"
+  echo "$module: run $(($(date +%s) - start)) s, $(cpu_seconds "$dir/cpu.txt") s CPU, Verilator seed $seed" \
+    | tee "$dir/time.txt"
   if [ $status -ne 0 ]; then
     echo "FAIL: Verilator run of $module exited with status $status" >&2
   fi

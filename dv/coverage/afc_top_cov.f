@@ -1,0 +1,3 @@
+-F ../afc/afc_top.f
+../checkers/lntl_afc_cov.sv
+afc_public.vlt
