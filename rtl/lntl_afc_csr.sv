@@ -40,27 +40,6 @@ module lntl_afc_csr
   localparam int unsigned CountClip = CountSat + 1;
   localparam int unsigned Counters = CountClip + 1;
 
-  localparam cfg_t CfgReset = '{
-      en: 1'b0,
-      probe: 1'b0,
-      adapt: 1'b0,
-      delay: DelayReset,
-      mu_shift: MuShiftReset,
-      delta: DeltaReset,
-      seed: SeedReset,
-      ratio: RatioReset,
-      level_min: LevelMinReset,
-      level_max: LevelMaxReset,
-      attack: AttackReset,
-      release_shift: ReleaseReset,
-      prefill: PrefillReset,
-      pow_shift: PowShiftReset,
-      div_shift: DivShiftReset,
-      div_floor: DivFloorReset,
-      div_hold: DivHoldReset,
-      snap_interval: SnapIntervalReset
-  };
-
   // write targets decoded in the setup phase
   typedef struct packed {
     logic ctrl;

@@ -19,26 +19,6 @@ module lntl_afc_ctl
 
   localparam int unsigned PairW = ChannelW + TapW;
   localparam logic [PairW-1:0] LastPair = '1;
-  localparam cfg_t CfgReset = '{
-      en: 1'b0,
-      probe: 1'b0,
-      adapt: 1'b0,
-      delay: DelayReset,
-      mu_shift: MuShiftReset,
-      delta: DeltaReset,
-      seed: SeedReset,
-      ratio: RatioReset,
-      level_min: LevelMinReset,
-      level_max: LevelMaxReset,
-      attack: AttackReset,
-      release_shift: ReleaseReset,
-      prefill: PrefillReset,
-      pow_shift: PowShiftReset,
-      div_shift: DivShiftReset,
-      div_floor: DivFloorReset,
-      div_hold: DivHoldReset,
-      snap_interval: SnapIntervalReset
-  };
 
   // CLEARING
   logic clearing;

@@ -160,6 +160,28 @@ package lntl_afc_pkg;
   localparam logic [DivHoldW-1:0] DivHoldReset = 16'd64;
   localparam logic [SnapIntervalW-1:0] SnapIntervalReset = 16'd1600;
 
+  // settings after reset, in the registers and as last sampled
+  localparam cfg_t CfgReset = '{
+      en: 1'b0,
+      probe: 1'b0,
+      adapt: 1'b0,
+      delay: DelayReset,
+      mu_shift: MuShiftReset,
+      delta: DeltaReset,
+      seed: SeedReset,
+      ratio: RatioReset,
+      level_min: LevelMinReset,
+      level_max: LevelMaxReset,
+      attack: AttackReset,
+      release_shift: ReleaseReset,
+      prefill: PrefillReset,
+      pow_shift: PowShiftReset,
+      div_shift: DivShiftReset,
+      div_floor: DivFloorReset,
+      div_hold: DivHoldReset,
+      snap_interval: SnapIntervalReset
+  };
+
   // FIXED-POINT HELPERS
   function automatic sample_t sat_sample(input logic signed [SampleW+1:0] value);
     if (value > $signed((SampleW + 2)'(2 ** (SampleW - 1) - 1))) begin
