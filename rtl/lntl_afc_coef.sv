@@ -1,7 +1,9 @@
 // Live and snapshot coefficient banks of both AFC channels, shared by the lane and the host window.
 module lntl_afc_coef
   import lntl_afc_pkg::*;
-(
+#(
+    parameter int unsigned NumTaps = Taps  // fewer in the formal harnesses
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -10,7 +12,8 @@ module lntl_afc_coef
 
   localparam int unsigned BankSelW = 1 + ChannelW;  // snapshot flag above the channel
   localparam int unsigned Banks = 2 * Channels;
-  localparam logic [TapW-1:0] LastTap = TapW'(Taps - 1);
+  localparam int unsigned TapAddrW = $clog2(NumTaps);
+  localparam logic [TapW-1:0] LastTap = TapW'(NumTaps - 1);
 
   typedef logic [BankSelW-1:0] bank_sel_t;
 
@@ -88,15 +91,15 @@ module lntl_afc_coef
 
     lntl_ram_reg #(
         .Width(CoefW),
-        .Depth(Taps),
+        .Depth(NumTaps),
         .Reads(1)
     ) u_ram (
         .clk_i  (clk_i),
         .we_i   (write_en[bank]),
-        .waddr_i(write_tap),
+        .waddr_i(write_tap[TapAddrW-1:0]),
         .wdata_i(write_data),
         .re_i   (bank_read_en[bank]),
-        .raddr_i(read_tap),
+        .raddr_i(read_tap[TapAddrW-1:0]),
         .rdata_o(bank_data[bank])
     );
   end

@@ -1,7 +1,9 @@
 // AFC control: tick admission, sampled settings, the pass issue and the host coefficient window.
 module lntl_afc_ctl
   import lntl_afc_pkg::*;
-(
+#(
+    parameter int unsigned NumTaps = Taps  // fewer in the formal harnesses
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -18,7 +20,7 @@ module lntl_afc_ctl
 );
 
   localparam int unsigned PairW = ChannelW + TapW;
-  localparam logic [PairW-1:0] LastPair = '1;
+  localparam logic [PairW-1:0] LastPair = PairW'(Channels * NumTaps - 1);
 
   // CLEARING
   logic clearing;

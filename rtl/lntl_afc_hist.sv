@@ -1,7 +1,9 @@
 // Receiver and probe histories of the AFC, written once per tick and read by tap during a pass.
 module lntl_afc_hist
   import lntl_afc_pkg::*;
-(
+#(
+    parameter int unsigned HistEntries = HistDepth  // fewer in the formal harnesses
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -13,9 +15,10 @@ module lntl_afc_hist
   localparam int unsigned WReads = 2;
   localparam int unsigned WReadUpdate = 0;
   localparam int unsigned WReadPower = 1;
-  localparam logic [HistPtrW-1:0] LastPosition = HistPtrW'(HistDepth - 1);
+  localparam int unsigned PositionW = $clog2(HistEntries);
+  localparam logic [PositionW-1:0] LastPosition = PositionW'(HistEntries - 1);
 
-  typedef logic [HistPtrW-1:0] position_t;
+  typedef logic [PositionW-1:0] position_t;
 
   // WRITE POSITION AND CLEAR WALK
   // One pointer serves both. The walk ends on the wrap from the last position to zero, which is
@@ -54,12 +57,12 @@ module lntl_afc_hist
   position_t read_current;
   position_t read_older;
 
-  assign read_current = position_q - HistPtrW'(cfg.cfg.delay) - HistPtrW'(hist.tap);
+  assign read_current = position_q - PositionW'(cfg.cfg.delay) - PositionW'(hist.tap);
   assign read_older   = read_current - 1'b1;
 
   // ARRAYS
   logic [WReads-1:0] w_read_en;
-  logic [WReads-1:0][HistPtrW-1:0] w_read_addr;
+  logic [WReads-1:0][PositionW-1:0] w_read_addr;
   logic [WReads-1:0][SampleW-1:0] w_read_data;
 
   assign w_read_en = {WReads{hist.rd}};
@@ -68,7 +71,7 @@ module lntl_afc_hist
 
   lntl_ram_reg #(
       .Width(SampleW),
-      .Depth(HistDepth),
+      .Depth(HistEntries),
       .Reads(1)
   ) u_u_ram (
       .clk_i  (clk_i),
@@ -82,7 +85,7 @@ module lntl_afc_hist
 
   lntl_ram_reg #(
       .Width(SampleW),
-      .Depth(HistDepth),
+      .Depth(HistEntries),
       .Reads(WReads)
   ) u_w_ram (
       .clk_i  (clk_i),
