@@ -225,8 +225,12 @@ $(COVERAGE_AFC_TOPS): coverage-afc-top-%: $(COVERAGE_AFC_TOP_MODEL)/Vtop
 FORMAL_KVPAGE_TASKS := passes begin drain cover
 FORMAL_TABLE_TASKS := prove cover
 FORMAL_POST_TASKS := prove cover
+FORMAL_AFC_IO_TASKS := prove cover
+FORMAL_AFC_PASS_TASKS := prove cover
+FORMAL_AFC_PW_TASKS := square sum cover
 FORMAL_RUNS := $(addprefix kvpage-,$(FORMAL_KVPAGE_TASKS)) $(addprefix table-,$(FORMAL_TABLE_TASKS)) \
-               $(addprefix post_mask-,$(FORMAL_POST_TASKS))
+               $(addprefix post_mask-,$(FORMAL_POST_TASKS)) $(addprefix afc_io-,$(FORMAL_AFC_IO_TASKS)) \
+               $(addprefix afc_pass-,$(FORMAL_AFC_PASS_TASKS)) $(addprefix afc_pw-,$(FORMAL_AFC_PW_TASKS))
 
 .PHONY: $(addprefix formal-,$(FORMAL_RUNS))
 
