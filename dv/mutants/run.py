@@ -1,10 +1,12 @@
 """Applies each mutant of the table to a copy of the project and runs its test.
 
 A mutant is killed when its test reports a failure that is not a known issue (a
-cycle watchdog counts). A copy that does not build, a run that ends by wall-clock
-time-out, a line that is gone and a filter that selects no test all fail the run,
-as does a survivor that is not waived. The test column is a make target,
-optionally followed by a colon and a cocotb test filter, or eqy:NAME for a mutant
+cycle watchdog counts), or when a bound checker's assertion fails in the run. A
+copy that does not build, a run that ends by wall-clock time-out, a line that is
+gone, a filter that selects no test and a non-zero exit with neither a failed test
+nor a failed assertion all fail the run, as does a survivor that is not waived.
+The test column is a make target, optionally followed by a colon and a cocotb
+test filter, or eqy:NAME for a mutant
 proved equivalent by eqy with dv/mutants/NAME.eqy, which reads the unmutated
 sources from gold/ and the mutated ones from gate/ and passes only on PASS. A row
 sby:NAME is a miter proof by SymbiYosys with dv/mutants/NAME.sby, in which the gold
