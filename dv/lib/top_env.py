@@ -20,6 +20,9 @@ LOAD_BASE = 0x4000_0000
 LOAD_POLL = 256
 LOAD_BOUND = 120_000
 RESET_QUIET = ("s_axis_feat_tready", "m_axis_mask_tvalid", "m_axi_arvalid", "m_axi_rready", "s_apb_pready", "irq_o")
+# KV frame-end work after the commit or skip handshake, in cycles: 10 + 5 Q + 72 B with a full
+# write-back queue (Q = 8) and every page a frame reads retired (B = 32)
+KV_FRAME_END_BOUND = 10 + 5 * 8 + 72 * 32
 
 
 class TopEnv:
@@ -273,7 +276,11 @@ class TopEnv:
         self.sink.restart()
 
     async def wait_frame_quiet(self, extra=256):
-        """Wait for every mask, then for STATUS.FRAME_BUSY low, so that frame-end work is over."""
+        """Wait for every mask, then for STATUS.FRAME_BUSY low, then for the KV cache's frame-end work.
+
+        FRAME_BUSY falls at the handoff, which is also the commit or skip handshake, and no register
+        shows the write-backs and retirement copies that follow it. The wait after FRAME_BUSY is
+        therefore at least the specification's frame-end bound."""
         await self.wait_idle()
         busy = self.field("STATUS", "FRAME_BUSY")
         for _ in range(200):
@@ -282,7 +289,7 @@ class TopEnv:
             await self.clock_reset.wait(64)
         else:
             raise AssertionError("STATUS.FRAME_BUSY stuck after the last mask")
-        await self.clock_reset.wait(extra)
+        await self.clock_reset.wait(max(extra, KV_FRAME_END_BOUND))
         self.board.settle()
 
     # FRAMES
