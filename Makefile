@@ -11,7 +11,7 @@ UNIT_BENCHES := mac smax kvpage
 TOP_MODULES := test_top test_top_abort test_top_accuracy test_top_errors test_top_regs test_top_review \
                test_top_review_deadline test_top_weight_errors test_top_recovery_kv_early \
                test_top_recovery_kv_late test_top_recovery_reload test_top_recovery_deadline test_top_cover \
-               test_top_deadline_boundary test_top_extremes test_top_review2 test_top_coverage test_top_stress
+               test_top_deadline_boundary test_top_extremes test_top_review2 test_top_coverage test_top_stress test_top_errors_in_flight
 # Under Verilator the top-level tests run on the block, with the clock driven from Python.
 AFC_RTL_LIST := rtl/lntl_afc.f
 AFC_UNIT_BENCHES := lane
