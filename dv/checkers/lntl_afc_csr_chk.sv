@@ -129,6 +129,14 @@ module lntl_afc_csr_chk
       past_valid_q && win_held_q |-> win_req && {win_write, win_addr, win_wdata} == win_request_q)
   else $error("window request dropped or changed before its done");
 
+  a_window_dropped :
+  assert property (@(posedge clk_i) disable iff (!checks_on) win_done |=> !win_req)
+  else $error("window request still up the cycle after its done");
+
+  a_window_low_after_reset :
+  assert property (@(posedge clk_i) reset_seen_q && !running_q |-> !win_req)
+  else $error("window request up in the cycle after a reset cycle");
+
   a_window_from_apb :
   assert property (@(posedge clk_i) disable iff (!checks_on) win_req && !served_q |-> window_access)
   else $error("window request outside a COEF_DATA access");

@@ -27,6 +27,7 @@ module lntl_afc_ctl_chk
     input logic        [Channels-1:0] pass_restore,
     input logic        [Channels-1:0] pass_snap,
     input logic                       pass_issue,
+    input logic        [ChannelW-1:0] pass_channel,
     input tap_t                       pass_tap,
     input logic                       pass_first,
     input logic                       pass_last,
@@ -53,8 +54,11 @@ module lntl_afc_ctl_chk
 );
 
   localparam int unsigned AgeW = 9;
+  localparam int unsigned Pairs = Channels * Taps;
+  localparam int unsigned PairW = ChannelW + TapW;
   localparam int unsigned WaitW = 3;
-  localparam int unsigned ServeBound = 3;  // cycles from a window request to its end between passes
+  localparam int unsigned ServeBound = 1;  // cycles a window request waits between passes
+  localparam int unsigned PassDone = 20 + Channels * Taps;  // cycles from a transfer to its done
   localparam int unsigned StepProductW = SampleW + RecipW + 2;
 
   // The state before the first reset is random, so checks start there. The flag alone is
@@ -186,6 +190,14 @@ module lntl_afc_ctl_chk
   assert property (@(posedge clk_i) disable iff (!checks_on) mic_fire |-> !busy_q || pass_done)
   else $error("microphone transfer while a pass runs");
 
+  a_no_accept_in_pass :
+  assert property (@(posedge clk_i) disable iff (!checks_on) busy_q |-> !mic_accept)
+  else $error("ticks admitted while a pass runs");
+
+  a_pass_length :
+  assert property (@(posedge clk_i) disable iff (!checks_on) pass_done |-> age_q == AgeW'(PassDone))
+  else $error("pass done away from cycle 148 after its transfer");
+
   a_pass_bound :
   assert property (@(posedge clk_i) disable iff (!checks_on) busy_q |-> age_q <= AgeW'(PassBound))
   else $error("pass not done within 256 cycles of its transfer");
@@ -207,6 +219,37 @@ module lntl_afc_ctl_chk
   a_busy_seen :
   assert property (@(posedge clk_i) disable iff (!checks_on) pass_issue |-> win_busy)
   else $error("win.busy low during a pass issue");
+
+  // ISSUE ORDER
+  // Pairs go out back to back in tap-major order, pair index {tap, channel}.
+  logic             in_run_q;
+  logic [PairW-1:0] next_pair_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      in_run_q    <= 1'b0;
+      next_pair_q <= '0;
+    end else begin
+      in_run_q <= pass_issue && !pass_last;
+      if (pass_issue) begin
+        next_pair_q <= (pass_first ? '0 : next_pair_q) + 1'b1;
+      end
+    end
+  end
+
+  a_issue_back_to_back :
+  assert property (@(posedge clk_i) disable iff (!checks_on) in_run_q |-> pass_issue && !pass_first)
+  else $error("gap or new first pair inside the issue of a pass");
+
+  a_issue_order :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      pass_issue |-> {pass_tap, pass_channel} == (pass_first ? '0 : next_pair_q))
+  else $error("pairs not issued in tap-major order");
+
+  a_last_pair :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      pass_issue |-> pass_last == ({pass_tap, pass_channel} == PairW'(Pairs - 1)))
+  else $error("last flag not on the last pair");
 
   a_hist_with_issue :
   assert property (@(posedge clk_i) disable iff (!checks_on)
@@ -352,6 +395,10 @@ module lntl_afc_ctl_chk
   assert property (@(posedge clk_i) disable iff (!checks_on) host_req |-> !pass_on_q && !pass_issue)
   else $error("host bank access during a pass");
 
+  a_host_outside_pass :
+  assert property (@(posedge clk_i) disable iff (!checks_on) host_req |-> !busy_q && !mic_fire)
+  else $error("host bank access between a transfer and the done of its pass");
+
   a_host_requested :
   assert property (@(posedge clk_i) disable iff (!checks_on) host_req |-> win_req && !served_q && !sent_q)
   else $error("host bank access without a waiting window request, or twice for one");
@@ -379,9 +426,13 @@ module lntl_afc_ctl_chk
   assert property (@(posedge clk_i) disable iff (!checks_on) win_req && !served_q |-> !mic_fire)
   else $error("microphone transfer while a window access waits");
 
+  a_no_fire_with_request :
+  assert property (@(posedge clk_i) disable iff (!checks_on) win_req |-> !mic_fire)
+  else $error("microphone transfer while a window request is up");
+
   a_window_served :
   assert property (@(posedge clk_i) disable iff (!checks_on) wait_q <= WaitW'(ServeBound))
-  else $error("window access not served within 3 cycles between passes");
+  else $error("window access waited more than a cycle between passes");
 
   // COVER
   c_restore_both :
@@ -417,6 +468,7 @@ bind lntl_afc_ctl lntl_afc_ctl_chk u_ctl_chk (
     .pass_restore (pass.restore),
     .pass_snap    (pass.snap),
     .pass_issue   (pass.issue),
+    .pass_channel (pass.channel),
     .pass_tap     (pass.tap),
     .pass_first   (pass.first),
     .pass_last    (pass.last),

@@ -244,6 +244,24 @@ module lntl_afc_io_chk
   assert property (@(posedge clk_i) disable iff (!checks_on) rcv_pending_q <= PendingW'(OutDepth))
   else $error("more receiver samples waiting than the output FIFO holds");
 
+  a_err_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      mic_handshake |-> err_pending_q < PendingW'(OutDepth))
+  else $error("microphone transfer into a full error FIFO");
+
+  a_rcv_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      mic_handshake |-> rcv_pending_q < PendingW'(OutDepth))
+  else $error("microphone transfer into a full receiver FIFO");
+
+  a_err_offered :
+  assert property (@(posedge clk_i) disable iff (!checks_on) err_tvalid == (err_pending_q != '0))
+  else $error("m_axis_err TVALID differs from the error samples waiting");
+
+  a_rcv_offered :
+  assert property (@(posedge clk_i) disable iff (!checks_on) rcv_tvalid == (rcv_pending_q != '0))
+  else $error("m_axis_rcv TVALID differs from the receiver samples waiting");
+
   a_err_latency :
   assert property (@(posedge clk_i) disable iff (!checks_on)
       mic_handshake && err_pending_q == '0 |-> ##LatencyBound (err_tvalid || err_pending_q == '0))
