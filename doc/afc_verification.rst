@@ -122,6 +122,129 @@ reference copy and compare against it (the io's output queue, both
 coefficient banks, both histories, the step, and the monitor's averages and
 decisions). Each checker starts after the first reset.
 
+Formal
+------
+
+``make formal`` runs SymbiYosys on three AFC harnesses in ``dv/formal``, each
+task a make target of its own (``make formal-afc_<name>-<task>``). As for
+Lintel-ATTN, the proofs read one-expression properties through Yosys's
+``read_slang``, and a run fails on a failed or undecided property, a cover
+that is not reached, or its time-out of 10 minutes. Every proof is
+unbounded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 40 12 10
+
+   * - Run
+     - Design and size
+     - Properties
+     - Engine
+     - Time
+   * - ``afc_io-prove``
+     - ``lntl_afc_io``, full size
+     - No transfer enters a full output FIFO. At most 4 samples wait on each
+       output, and TVALID is high exactly while one waits. A freely chosen
+       transfer leaves each output once, after every earlier one, with e
+       equal to sat(y - yhat) (y with EN clear) and u equal to its tick
+       record.
+     - k-induction, depth 4
+     - 10 s (2 s)
+   * - ``afc_pass-prove``
+     - stream unit, control, lane, histories and banks at 4 taps and 8
+       history entries
+     - s_axis_mic_tready stays low from a transfer to the done of its pass.
+       A done comes only for a transfer and exactly 28 cycles after it (148
+       at 64 taps), within the scaled bound of 136 cycles (256 less two
+       cycles per tap removed). The pairs of a pass go out back to back in
+       tap-major order, once each, after the done of the previous pass. No
+       host bank access falls between a transfer and its done or beside a
+       lane access. No transfer is taken while a window request is up, and a
+       request waits at most one cycle outside a pass and the clear walk.
+     - PDR
+     - 52 s (11 s)
+   * - ``afc_pw-square``
+     - ``lntl_afc_lane``, full size
+     - The square the lane forms for each pair equals w^2 of the w it took.
+     - k-induction, depth 4
+     - 122 s (29 s)
+   * - ``afc_pw-sum``
+     - ``lntl_afc_lane``, full size
+     - P_w after a done equals the sum of those squares over the channel 0
+       pairs of the pass.
+     - k-induction, depth 15
+     - 15 s (4 s)
+   * - ``afc_io-cover``
+     - as ``afc_io-prove``
+     - reachability of a followed beat leaving a full FIFO, a u leaving in
+       the cycle after its transfer, a transfer that fills a FIFO and an
+       underrun
+     - bounded, depth 16
+     - 7 s (2 s)
+   * - ``afc_pass-cover``
+     - as ``afc_pass-prove``
+     - reachability of a done with a window request waiting, a window done
+       after a pass and a second transfer
+     - bounded, depth 45
+     - 16 s (6 s)
+   * - ``afc_pw-cover``
+     - as ``afc_pw-sum``, at 4 taps
+     - reachability of a done with a non-zero P_w
+     - bounded, depth 30
+     - 9 s (3 s)
+
+The times come from one sequential run of each target on a shared
+eight-core machine under load. The first figure is wall time, and the one in
+parentheses is CPU time (user and system, measured around make). All AFC runs
+together took 3 minutes 50 seconds of wall time and 57 CPU-seconds.
+
+What the runs assume:
+
+- Every input of a harness is free in every cycle, so the settings, the
+  probe sample and its ready, the monitor's pulses, the host restores and the
+  estimate may change where the real units hold them. This only adds
+  behavior. The forward FIFO's storage is cut free, so g can take any value.
+- The register block is replaced by a free window request. It is held with
+  its fields until its done, and it is low in the cycle after the done and in
+  the cycle after a reset cycle. ``lntl_afc_csr_chk`` asserts these rules in
+  simulation (``a_window_held``, ``a_window_dropped``,
+  ``a_window_low_after_reset``), but they are not proved.
+- ``afc_pw`` drives the lane from a harness issuer that sends back-to-back
+  passes of 128 pairs in tap-major order, each after the done of the one
+  before. ``afc_pass-prove`` proves this of the control unit at 4 taps, and
+  ``lntl_afc_ctl_chk`` and ``lntl_afc_lane_chk`` assert it at 64 taps in
+  simulation.
+- The history and bank data are free in ``afc_pw``, so the run proves P_w for
+  the w the lane was given. That the histories return the window of the
+  specification is asserted by ``lntl_afc_hist_chk`` in simulation only.
+- ``afc_pw-sum`` cuts the lane's square free and assumes it equal to w^2,
+  which ``afc_pw-square`` proves. The two runs together give P_w as the sum
+  of w^2.
+- The induction runs also assert helper lemmas (the FIFO counts and pointers
+  and the followed beat's slot in ``afc_io``, the stage valids and the
+  accumulator state in ``afc_pw``), which are proved with the rest.
+
+``afc_pass`` runs at 4 taps because PDR did not close it at 64 taps within
+10 minutes. The control unit and the banks take the tap count (``NumTaps``)
+and the histories their depth (``HistEntries``) as parameters, which the top
+leaves at their package defaults of 64 and 128. The 4-tap run covers the
+pass counter, the clear walks and the handshakes, but not their full-size
+widths.
+
+The bound checkers assert the same properties at full size in every AFC
+test. ``lntl_afc_io_chk`` holds the FIFO bounds, offers and order,
+``lntl_afc_ctl_chk`` the admission during a pass, the pass length of 148
+cycles, the bound, the issue order, the host accesses and the window wait,
+and ``lntl_afc_lane_chk`` one pass at a time and P_w.
+
+Each proof run was checked on a planted fault in a copy, and each failed.
+The faults were an output beat dropped and a FIFO read pointer stepping by
+two (``afc_io-prove``), a window access served during a pass
+(``afc_pass-prove``), the high half of P_w cleared at the wrong stage
+(``afc_pw-sum``) and a signed low byte in the squarer (``afc_pw-square``).
+The beat, read pointer and P_w faults were caught by helper lemmas, the
+window fault by its property and the squarer fault in the induction step.
+
 Mutants
 -------
 
@@ -158,5 +281,5 @@ each applied to a copy. Each row names the tests that reach its line.
 Not done
 --------
 
-The AFC has no coverage measurement, no formal proof and no layout yet. Its
-synthesis (``make afc-synth``) runs outside CI.
+The AFC has no coverage measurement and no layout yet. Its synthesis (``make
+afc-synth``) runs outside CI.
