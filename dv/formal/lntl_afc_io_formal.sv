@@ -107,24 +107,25 @@ module lntl_afc_io_formal
   // FOLLOWED TRANSFER
   // One transfer picked by track_i is followed through both outputs. Its position counts the
   // beats still ahead of it. Its e is formed here from the transfer, its u is the tick record's.
-  logic                        tracking_q;
-  logic                        fresh_q;
-  logic                        err_open_q;
-  logic                        rcv_open_q;
-  logic [        PendingW-1:0] err_ahead_q;
-  logic [        PendingW-1:0] rcv_ahead_q;
-  logic [Channels*SampleW-1:0] track_e_q;
-  sample_t                     track_u_q;
-  logic [Channels*SampleW-1:0] e_expected;
-  sample_t                     u_expected;
-  logic                        err_leaves;
-  logic                        rcv_leaves;
+  logic                           tracking_q;
+  logic                           fresh_q;
+  logic                           err_open_q;
+  logic                           rcv_open_q;
+  logic    [        PendingW-1:0] err_ahead_q;
+  logic    [        PendingW-1:0] rcv_ahead_q;
+  logic    [Channels*SampleW-1:0] track_e_q;
+  sample_t                        track_u_q;
+  logic    [Channels*SampleW-1:0] e_expected;
+  sample_t                        u_expected;
+  logic                           err_leaves;
+  logic                           rcv_leaves;
 
   for (genvar c = 0; c < Channels; c++) begin : g_error
     sample_t y;
     assign y = s_axis_mic_tdata[c*SampleW+:SampleW];
-    assign e_expected[c*SampleW+:SampleW] = cfg_i.en ?
-        sat_sample((SampleW + 2)'(y) - (SampleW + 2)'(yhat_i[c])) : y;
+    assign e_expected[c*SampleW+:SampleW] = cfg_i.en ? sat_sample(
+        (SampleW + 2)'(y) - (SampleW + 2)'(yhat_i[c])
+    ) : y;
   end
 
   assign u_expected = fresh_q ? tick.u : track_u_q;
@@ -137,8 +138,8 @@ module lntl_afc_io_formal
   logic [Channels*SampleW-1:0] err_slot;
   sample_t rcv_slot;
 
-  assign err_slot = u_io.u_err_fifo.slots[SlotW'(u_io.u_err_fifo.read_ptr + SlotW'(err_ahead_q))];
-  assign rcv_slot = u_io.u_rcv_fifo.slots[SlotW'(u_io.u_rcv_fifo.read_ptr + SlotW'(rcv_ahead_q))];
+  assign err_slot = u_io.u_err_fifo.slots[SlotW'(u_io.u_err_fifo.read_ptr+SlotW'(err_ahead_q))];
+  assign rcv_slot = u_io.u_rcv_fifo.slots[SlotW'(u_io.u_rcv_fifo.read_ptr+SlotW'(rcv_ahead_q))];
 `endif
   assign err_leaves = tracking_q && err_open_q && err_handshake && err_ahead_q == '0;
   assign rcv_leaves = tracking_q && rcv_open_q && rcv_handshake && rcv_ahead_q == '0;

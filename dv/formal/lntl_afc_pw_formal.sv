@@ -2,15 +2,15 @@
 module lntl_afc_pw_formal
   import lntl_afc_pkg::*;
 #(
-    parameter int unsigned NumTaps = Taps,
-    localparam int unsigned Pairs = Channels * NumTaps,
-    localparam int unsigned PairW = ChannelW + TapW
+    parameter  int unsigned NumTaps = Taps,
+    localparam int unsigned Pairs   = Channels * NumTaps,
+    localparam int unsigned PairW   = ChannelW + TapW
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // free inputs
-    input logic                       start_i,  // issue a pass once the previous one is done
+    input logic                       start_i,     // issue a pass once the previous one is done
     input step_t       [Channels-1:0] step_i,
     input step_shift_t                shift_i,
     input logic        [Channels-1:0] restore_i,
@@ -121,7 +121,7 @@ module lntl_afc_pw_formal
       sum_q <= '0;
     end else begin
       valid_q <= {valid_q[Delay-1:1], pass.issue};
-      done_q <= pass.done;
+      done_q  <= pass.done;
       if (valid_q[Delay] && channel_zero_q[Delay]) begin
         sum_q <= (first_q[Delay] ? '0 : sum_q) + PowerW'(square);
         if (first_q[Delay]) begin
