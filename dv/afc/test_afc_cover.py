@@ -2,7 +2,7 @@ import afc_regs as regs
 import cocotb
 
 from afc_env import AfcEnv
-from afc_stimulus import white_forward, white_samples
+from afc_stimulus import UNMAPPED, white_forward, white_samples
 
 FILTER_CARRY = 0x7FFFE000  # the smallest Q2.30 coefficient that rounds to +2.0 in Q2.16
 
@@ -39,6 +39,37 @@ async def filter_carry(dut):
     env.send(lambda n: mic[n], ticks)
     await env.wait_ticks(ticks // 2)
     await env.write(regs.CTRL, regs.CTRL_EN | regs.CTRL_PROBE | regs.CTRL_ADAPT)
+    await env.wait_ticks()
+    await env.check_final()
+    env.finish()
+
+
+# REGISTER ERRORS
+@cocotb.test()
+async def register_errors(dut):
+    """Unmapped addresses, writes to read-only registers and DELAY and PREFILL out of range, between and
+    during ticks; each must end with PSLVERR and change nothing."""
+    env = await start(dut, bound_cycles=200_000)
+    rng = env.rng
+    ticks = 60
+    mic = white_samples(rng, ticks, scale=2000)
+    env.feed_forward(white_forward(rng, ticks + 64, scale=2000))
+    await env.apply({regs.PREFILL: 4, regs.MU_SHIFT: 8})
+    await env.write(regs.CTRL, regs.CTRL_EN | regs.CTRL_PROBE | regs.CTRL_ADAPT)
+    env.set_streams("random", "ahead", 0.2, 0.2)
+    env.send(lambda n: mic[n], ticks)
+
+    refused = [(addr, rng.randrange(1 << 32)) for addr in UNMAPPED]
+    refused += [(addr, rng.randrange(1 << 32)) for addr in regs.READ_ONLY]
+    refused += [(regs.DELAY, 0), (regs.DELAY, 65), (regs.PREFILL, 65), (regs.PREFILL, 0x7F)]
+    rng.shuffle(refused)
+    for addr, value in refused:
+        assert await env.write(addr, value), f"no PSLVERR on a write of {value:#x} to {addr:#05x}"
+    for addr in UNMAPPED:
+        _data, err = await env.apb.transfer(addr, False)
+        assert err, f"no PSLVERR on a read of {addr:#05x}"
+    assert await env.read(regs.DELAY) == 8 and await env.read(regs.PREFILL) == 4, "a refused write took effect"
+
     await env.wait_ticks()
     await env.check_final()
     env.finish()
