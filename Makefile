@@ -154,12 +154,11 @@ $(addprefix test-afc-top-,$(AFC_TOP_MODULES)): test-afc-top-%:
 # Every unit bench and top-level module runs as its own target under Verilator, the top-level ones
 # of each block on one shared model. The runs go on past a failure (make -k), so that the report
 # shows what was reached, and the target then fails.
-# make test runs every module of TOP_MODULES and AFC_TOP_MODULES. Coverage runs only the modules
-# named here, the cheapest set measured to reach the figures and every cover point of both blocks
-# (the coverage section of the verification notes gives the measurement).
-COVERAGE_MODULES := test_top_cover test_top_coverage test_top_regs test_top_review2 test_top_review_deadline \
-                    test_top_weight_errors test_top_extremes test_top_deadline_boundary test_top_errors_in_flight \
-                    test_afc_top test_afc_corners test_afc_review test_afc_startup test_afc_cover
+# make test runs every module of TOP_MODULES and AFC_TOP_MODULES. Coverage runs the modules named
+# here. For Lintel-AFC they are the cheapest measured set that keeps every AFC file above the target
+# and reaches every AFC cover point. Lintel-ATTN still runs every module, because the cost and reach
+# of its modules under coverage have not been measured in full.
+COVERAGE_MODULES := $(TOP_MODULES) test_afc_corners test_afc_cover
 COVERAGE_ATTN_MODULES := $(filter $(TOP_MODULES),$(COVERAGE_MODULES))
 COVERAGE_AFC_MODULES := $(filter $(AFC_TOP_MODULES),$(COVERAGE_MODULES))
 COVERAGE_UNITS := $(addprefix coverage-unit-,$(UNIT_BENCHES))
@@ -187,8 +186,8 @@ coverage:
 	exit $$status
 
 # The shared models first, since every top-level run waits for one, then the longest runs.
-coverage-runs: $(COVERAGE_TOP_MODEL)/Vtop $(COVERAGE_AFC_TOP_MODEL)/Vtop coverage-unit-kvpage \
-               $(addprefix coverage-top-,$(filter $(COVERAGE_ATTN_MODULES),$(TOP_LONGEST))) \
+coverage-runs: $(COVERAGE_TOP_MODEL)/Vtop $(COVERAGE_AFC_TOP_MODEL)/Vtop \
+               $(addprefix coverage-top-,$(filter $(COVERAGE_ATTN_MODULES),$(TOP_LONGEST))) coverage-unit-kvpage \
                $(addprefix coverage-top-,$(COVERAGE_ATTN_MODULES)) \
                $(addprefix coverage-afc-top-,$(COVERAGE_AFC_MODULES)) $(COVERAGE_UNITS) $(COVERAGE_AFC_UNITS)
 

@@ -48,10 +48,11 @@ async def filter_carry(dut):
 @cocotb.test()
 async def register_errors(dut):
     """Unmapped addresses, writes to read-only registers and DELAY and PREFILL out of range, between and
-    during ticks; each must end with PSLVERR and change nothing."""
+    during ticks, each of which must end with PSLVERR and change nothing. Then a reseed and interrupt
+    clears while the ticks run."""
     env = await start(dut, bound_cycles=200_000)
     rng = env.rng
-    ticks = 60
+    ticks = 90
     mic = white_samples(rng, ticks, scale=2000)
     env.feed_forward(white_forward(rng, ticks + 64, scale=2000))
     await env.apply({regs.PREFILL: 4, regs.MU_SHIFT: 8})
@@ -69,6 +70,13 @@ async def register_errors(dut):
         _data, err = await env.apb.transfer(addr, False)
         assert err, f"no PSLVERR on a read of {addr:#05x}"
     assert await env.read(regs.DELAY) == 8 and await env.read(regs.PREFILL) == 4, "a refused write took effect"
+
+    # a reseed and interrupt clears in mid-stream, which the model follows
+    await env.write(regs.PROBE_SEED, rng.randrange(1 << 32))
+    await env.write(regs.IRQ_ENABLE, regs.IRQ_UNDERRUN | regs.IRQ_DIVERGE0 | regs.IRQ_DIVERGE1)
+    for _clear in range(3):
+        await env.wait_ticks(env.ticks + 8)
+        await env.write(regs.IRQ_STATUS, await env.read(regs.IRQ_STATUS))
 
     await env.wait_ticks()
     await env.check_final()
