@@ -5,6 +5,7 @@ from afc_env import AfcEnv
 from afc_stimulus import UNMAPPED, white_forward, white_samples
 
 FILTER_CARRY = 0x7FFFE000  # the smallest Q2.30 coefficient that rounds to +2.0 in Q2.16
+ONE = 0x40000000  # 1.0 in Q2.30
 
 
 async def start(dut, bound_cycles):
@@ -80,4 +81,33 @@ async def register_errors(dut):
 
     await env.wait_ticks()
     await env.check_final()
+    env.finish()
+
+
+# DIVERGENCE HOLD AND SHIFT CLAMP
+@cocotb.test()
+async def hold_zero_and_shift_clamp(dut):
+    """DIV_HOLD = 0, taken as 1, so a channel restores after one tick of divergence; then MU_SHIFT = 31 with
+    DELTA at its largest, so the update shift would pass 32 and is clamped."""
+    env = await start(dut, bound_cycles=300_000)
+    rng = env.rng
+    ticks = 120
+    mic = [(y0, y0) for y0, _y1 in white_samples(rng, ticks, scale=2000)]
+    # no forward samples, so u is the probe alone and the large live banks make e grow at once
+    await env.apply({regs.PROBE_MIN: 0x1000, regs.PROBE_MAX: 0x1000, regs.MU_SHIFT: 20, regs.DELAY: 1,
+                     regs.POW_SHIFT: 3, regs.DIV_SHIFT: 1, regs.DIV_HOLD: 0})
+    large = [ONE if tap < 8 else 0 for tap in range(64)]
+    for channel in (0, 1):
+        await env.write_coefficients(0, channel, large)
+        await env.write_coefficients(1, channel, [rng.randrange(-(1 << 22), 1 << 22) for _ in range(64)])
+    await env.write(regs.CTRL, regs.CTRL_EN | regs.CTRL_PROBE | regs.CTRL_ADAPT)
+    env.set_streams("random", None, 0.2, 0.2)
+    env.send(lambda n: mic[n], ticks)
+    await env.wait_ticks(ticks // 2)
+    await env.apply({regs.MU_SHIFT: 31, regs.DELTA: 0xFFFFFFFF})
+    await env.wait_ticks()
+    await env.check_final()
+    diverged = [record.n for record in env.board.records if any(record.diverge)]
+    env.log.info("divergences at ticks %s", diverged[:8])
+    assert diverged, "model: no divergence with DIV_HOLD = 0"
     env.finish()
