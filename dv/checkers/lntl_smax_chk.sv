@@ -240,13 +240,13 @@ module lntl_smax_chk
 endmodule
 
 bind lntl_smax lntl_smax_chk #(
-    .Entries   (Entries),
-    .UsedW     (UsedW),
-    .Records   (Records),
-    .RecordW   (RecordW),
-    .OutDepth  (OutDepth),
-    .CreditW   (CreditW),
-    .WeightExpW(WeightExpW)
+    .Entries   (lntl_smax_pkg::Entries),
+    .UsedW     (lntl_smax_pkg::UsedW),
+    .Records   (lntl_smax_pkg::Records),
+    .RecordW   (lntl_smax_pkg::RecordW),
+    .OutDepth  (lntl_smax_pkg::OutDepth),
+    .CreditW   (lntl_smax_pkg::CreditW),
+    .WeightExpW(lntl_smax_pkg::WeightExpW)
 ) u_smax_chk (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
