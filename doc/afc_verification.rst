@@ -94,6 +94,9 @@ Test plan
      - saturation of e, u and coefficients, SAT and CLIP
    * - ``test_afc_corners.reset_in_pass``
      - a reset in mid-pass and an APB access in the first cycle after it
+   * - ``test_afc_cover`` (three tests)
+     - a coefficient of 0x7FFFE000 in the filter, every refused register
+       access, DIV_HOLD = 0, the update shift clamped at 32
    * - ``test_afc_lane`` (six tests)
      - the lane with the coefficient banks and histories, against the rules
        module: random steps and shifts from -30 to 32, both coefficient
@@ -278,8 +281,191 @@ each applied to a copy. Each row names the tests that reach its line.
   that only a bound checker catches counts as a survivor, so the checkers add
   no kills to the table.
 
+Coverage
+--------
+
+``make coverage`` runs the lane bench and the AFC's top-level modules of
+``COVERAGE_MODULES`` under Verilator, the top-level ones on one model of
+``lntl_afc`` with every bound checker and the cover module
+``dv/checkers/lntl_afc_cov.sv``. The setup (random initial state, random reset
+length, assertions on) is the one of Lintel-ATTN in the verification notes.
+The report gives the AFC a table of its own. Every file of ``rtl/lntl_afc.f``
+must reach 90% of its lines and of its branches, and so must the block as a
+whole.
+
+Cover points
+~~~~~~~~~~~~
+
+The points are SVA covers bound into ``lntl_afc`` and listed in
+``dv/coverage/afc_points.txt``. A point that no test reaches fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover points
+     - Condition
+   * - ``c_delay_min``, ``c_delay_max``
+     - a pass with D = 1, with D = 64
+   * - ``c_underrun_after_prefill``
+     - an underrun at the tick after the one that ended prefill
+   * - ``c_underrun_in_burst``
+     - an underrun at a tick whose TVALID was held high since the previous
+       transfer, which took a sample while running
+   * - ``c_diverge_both``
+     - both channels diverge at one tick
+   * - ``c_snapshot_at_divergence``
+     - a divergence at the tick that ends a snapshot interval, with EN and
+       ADAPT set
+   * - ``c_window_write_at_pass_end``
+     - a COEF_DATA write waits in the cycle of the pass's done
+   * - ``c_window_read_after_pass``
+     - a COEF_DATA read is served in the first cycle after a pass
+   * - ``c_en_rise``, ``c_en_fall`` and the same for PROBE and ADAPT
+     - the bit sampled by a tick differs from the previous tick's
+   * - ``c_outputs_stalled``
+     - both output FIFOs full, both TREADY low and a microphone sample offered
+   * - ``c_sat_e_high``, ``c_sat_e_low``, ``c_sat_u_high``, ``c_sat_u_low``
+     - e of either channel, or u, clamped at the upper or lower limit
+   * - ``c_sat_coef_high``, ``c_sat_coef_low``
+     - a coefficient update clamped at either Q2.30 limit
+   * - ``c_filter_coef_carry``
+     - a coefficient of exactly 0x7FFFE000 enters the filter
+   * - ``c_delta_zero``
+     - a pass with DELTA = 0
+   * - ``c_reset_in_pass``
+     - reset asserted while a pass runs
+   * - ``c_apb_after_reset``
+     - PSEL high in the first cycle after reset
+   * - ``c_pslverr_unmapped``, ``c_pslverr_read_only``
+     - PSLVERR on an unmapped address, on a write to a read-only register
+
+``test_afc_cover.filter_carry`` writes coefficients of 0x7FFFE000 and its
+neighbours into both live banks, runs half its ticks with EN alone so that
+they reach the filter unchanged, and then adapts. ``register_errors`` makes
+every kind of refused access between and during ticks, then reseeds the probe
+and clears interrupts in mid-stream. ``hold_zero_and_shift_clamp`` lets a
+channel diverge with DIV_HOLD = 0 and then sets MU_SHIFT = 31 with DELTA at
+its largest, so that the update shift is clamped at 32. Every other point is
+reached by the tests of the test plan above.
+
+Figures
+~~~~~~~
+
+The figures below come from the coverage runs of the lane bench,
+``test_afc_corners`` and ``test_afc_cover``, merged by ``make coverage``'s
+report script. They were not measured by ``make coverage`` itself. Run on the
+checkers as they stand, Verilator stops every AFC module with more than one
+reset at the second one, in ``a_clear_once`` of the coefficient and history
+checkers or in ``a_fwd_empty_in_clear`` of the stream checker. The failures
+show that Verilator takes ``disable iff`` from before the clock edge, so a
+check gated by the registered ``running_q`` is still on at the first edge of
+a reset, where the clear flags and ``!rst_ni`` already show the reset. The
+runs below used a copy of the eight AFC checkers in which ``checks_on`` also
+requires ``rst_ni``, and with that change every run passed. The copy was not
+run on the simulator. The model of these runs was built from the AFC RTL of
+that hour, and later changes to the RTL were not measured again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - File
+     - Lines
+     - Branches
+     - Note
+   * - ``lntl_afc_pkg.sv``
+     - excluded
+     - excluded
+     - see below
+   * - ``lntl_fifo.sv``, ``lntl_ram_reg.sv``, ``lntl_split_add.sv``
+     - 100%
+     - 100%
+     -
+   * - ``lntl_afc_io.sv``, ``lntl_afc_probe.sv``, ``lntl_afc_hist.sv``,
+       ``lntl_afc_coef.sv``, ``lntl_afc_mon_power.sv``,
+       ``lntl_afc_ctl_step.sv``, ``lntl_afc_ctl.sv``, ``lntl_afc_csr.sv``
+     - 100%
+     - 100%
+     -
+   * - ``lntl_afc_lane.sv``
+     - 97.2% (140 of 144)
+     - 95.6% (172 of 180)
+     -
+   * - ``lntl_afc_mon.sv``
+     - 100%
+     - 97.0% (32 of 33)
+     -
+   * - whole block
+     - 99.5% (742 of 746)
+     - 98.2% (479 of 488)
+     - 27 of 27 cover points
+
+``lntl_afc.sv`` holds only instances and has no point to count. Verilator
+shows no line of ``sat_sample`` in ``lntl_afc_pkg.sv`` as run, although the
+stream unit calls it for e and u at every tick, so the function is excluded
+in ``dv/coverage/exclusions.txt``. Its two clamps are counted instead by the
+cover points ``c_sat_e_high``, ``c_sat_e_low``, ``c_sat_u_high`` and
+``c_sat_u_low``.
+
+Not reached:
+
+- the two clamps of ``round_output`` in the lane (yhat at +1 and -1). These
+  ``return`` lines inside an ``if`` are never counted by Verilator 5.052, so
+  they show as missed whether or not they run,
+- the shift decode clamps of the lane (a right shift above 32 and a left
+  shift above 33). The step unit clamps the shift to 32 and the smallest
+  shift is -30, so neither can be reached,
+- the arms of the lane's probe-power sums that clear them on a first pair of
+  channel 1. The first pair of every pass is channel 0, so they cannot be
+  reached after reset. Each shows one hit, which comes from the random state
+  before the first reset,
+- the hold of the snapshot interval count at 65,535, which takes 65,536 ticks
+  with SNAP_INTERVAL = 0.
+
+Run choice
+~~~~~~~~~~
+
+``dv/coverage/choose_runs.py`` read the six AFC runs and gave each run's CPU
+time and what only that run reaches. The lane bench and ``test_afc_corners``
+and ``test_afc_cover`` reach every figure of all six together, in 80 of
+their 378 CPU seconds, so ``make coverage`` runs those. ``make test`` still
+runs every AFC module on the simulator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Run
+     - CPU s
+     - Reached by no other run
+   * - lane bench
+     - 4
+     - one line and one branch
+   * - ``test_afc_top``
+     - 175
+     - nothing
+   * - ``test_afc_corners``
+     - 64
+     - ``c_delay_max``, ``c_outputs_stalled``, ``c_underrun_after_prefill``
+   * - ``test_afc_review``
+     - 111
+     - nothing
+   * - ``test_afc_startup``
+     - 12
+     - nothing
+   * - ``test_afc_cover``
+     - 12
+     - DIV_HOLD = 0 and the shift clamp (branches), and with
+       ``test_afc_corners`` the PSLVERR points and the register lines that
+       otherwise only ``test_afc_top`` reaches
+
+CPU times are user and system seconds of each run on a machine shared with
+other work.
+
 Not done
 --------
 
-The AFC has no coverage measurement and no layout yet. Its synthesis (``make
-afc-synth``) runs outside CI.
+The AFC has no layout yet. Its synthesis (``make afc-synth``) runs outside
+CI. Its coverage figures come from runs on a copy of its checkers, not from
+``make coverage`` (see Coverage).
