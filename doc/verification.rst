@@ -150,6 +150,86 @@ without looking at the design:
   meets a full pool. Pool exhaustion is left to ``test_top_cover`` and
   ``test_top_coverage``.
 
+Errors while frames run
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/top/test_top_errors_in_flight.py`` writes the errors that the stress runs
+keep at quiet points into words that a running frame reads. Each round sends
+one frame into a quiet engine and flips one or two bits of one word through
+the RAM models at a cycle of that frame. The KV test flips a word of a closed
+page, the ping, the frame's own pong or an invalid slot, in a random layer.
+The weight test flips a word of W_in, a layer or the head, and every second
+round flips a KV word as well. Pages, words, bits and cycles are drawn from a
+fixed seed. Half of the cycles are uniform over the frame and half lie within
+300 cycles of the word's read, as estimated from the budget table.
+
+The design may read the word before or after the flip, so the model predicts
+both outcomes and the scoreboard keeps every branch whose mask matches:
+
+- found in this frame: the flip is applied to the model before the frame,
+- found later or never: a KV flip lands after the frame's passes and before
+  its frame-end work, and a weight flip after the frame. A word that is
+  overwritten, released or not read counts as this outcome.
+
+After the frame-end work the event counters and the whole error log must
+match one of the branches that kept its masks, and the others are dropped.
+Branches with equal state are merged, and their outcome is then listed as
+either. KV word and weight stream records are compared with their SEQ, which
+names the frame that found the word.
+
+- The flips end 400 cycles before the measured frame length, so each lands
+  before the handoff of its frame.
+- In a round that also flips a weight word with two bits, the KV flip comes
+  first, so it never lands after that frame's abort.
+- The environment's frame-quiet wait ends at least 2,354 cycles (the
+  frame-end bound of the specification with eight write-backs and 32 bad
+  pages) after STATUS.FRAME_BUSY falls. No register shows the write-backs
+  and copies that follow the handoff, and a shorter wait could end while a
+  retirement copy still runs.
+- The scrubber stays off and DEADLINE keeps its reset value.
+
+One run of ``make test-top-test_top_errors_in_flight`` took 198 CPU-seconds
+(user and system time of the make call, the build included). Its two tests
+ran 47 rounds with 57 flips and seven reloads, and every mask, counter and
+record matched a model branch. The outcomes are those of the branch left at
+the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Flip
+     - Flips
+     - Found in the frame
+     - Found later or never
+     - Either
+   * - KV word, one bit
+     - 16
+     - 10
+     - 4
+     - 2
+   * - KV word, two bits
+     - 20
+     - 9
+     - 6
+     - 5
+   * - weight word, one bit
+     - 14
+     - 8
+     - 6
+     - 0
+   * - weight word, two bits
+     - 7
+     - 4
+     - 3
+     - 0
+
+The KV flips hit closed pages (18), pings (12) and pongs (6) of all four
+layers, 6 of them in an invalid slot. The weight flips hit W_in, every layer
+and the head with both kinds. The test accepts either outcome of a flip, so it
+checks that the design's choice is consistent with the model, not that the
+design reads the word at the right cycle.
+
 Formal
 ------
 
@@ -282,21 +362,42 @@ pipelined LNS8 output converter rewrote their lines.
 A mutant is applied to a copy of the whole project under ``$(BUILD)/mutants``,
 never to the product. The runner follows the drawn line through later commits
 and otherwise finds it by its text, nearest first. The test column names a make
-target and the cocotb tests of it that reach the line. A mutant is killed only
-when such a test fails and that failure is not a known issue. ``make mutants``
-fails on a survivor that is not waived, on a copy that does not build, on a
-line that is gone, on a filter that selects no test and on a wall-clock
-time-out (20 minutes for a test or a proof). A proof that runs
-out of time is stopped with every solver it started and counts as a time-out.
+target and one cocotb test of it. Where several tests reach the line, each of
+them was run against the mutant and the row names the one that killed it in
+the least time. That test must pass on the unmutated design, which
+``dv/mutants/run.py --baseline`` checks for the selected rows.
+
+A mutant is killed when its test fails and the failure is not a known issue,
+or when an assertion of a bound checker fails during the run. A failed
+assertion makes the simulator exit non-zero, so ``make test`` fails on it as
+well, and it counts whether the results file is whole, partial or missing.
+The runner takes a run as caught by an assertion only when the simulator
+exits non-zero and a line of its log ends in the label or the message of a
+checker assertion. The cycle watchdog of a testbench fails the test, so it
+is a kill. ``make mutants`` fails on a survivor that is not waived, on a copy
+that does not build, on a line that is gone, on a filter that selects no test,
+on a run that exits non-zero with neither a failed test nor a failed
+assertion, and on a wall-clock time-out (20 minutes for a test or a proof).
+A proof that runs out of time is stopped with every solver it started and
+counts as a time-out.
+
+The column ``caught`` of the table says what caught each killed row in the
+last full run: ``test``, ``assertion`` or ``test and assertion``. It is empty
+for proved and waived rows. The runner prints what caught every row and
+notes each row where that differs from the column, without failing on it.
 
 A row that stays open can be listed in ``dv/known_issues.txt`` as
 ``mutant.ID`` with its reason. It is still run, its result is printed as a
 known issue and counted apart in the closing line, and it does not fail the
 target. It never counts as killed or equivalent.
 
-A survivor gets a new test or an equivalence proof. The new tests are in
-``dv/top/test_top_mutants.py`` and were written from the specification, with
-expected values from the model. A proof is an eqy run named in the test column
+A survivor gets a new test or an equivalence proof. The new tests were
+written from the specification, with expected values from the model.
+``dv/top/test_top_extremes.py`` runs the scrubber at its shortest interval
+beside the weight stream, drives the residual sums into saturation and
+carries an event counter past its low bits.
+``dv/top/test_top_deadline_boundary.py`` runs one frame with DEADLINE one
+cycle below its LAT_LAST and equal to it. A proof is an eqy run named in the test column
 as ``eqy:NAME``, with ``dv/mutants/NAME.eqy`` and, where the unit has interface
 ports, a flat wrapper beside it. It compares the unmutated unit with the
 mutated one and passes only when eqy reports PASS. Where the two designs hold
@@ -360,8 +461,9 @@ reported 58 rows passed, no known issue and no failure.
      - all others
    * - killed by a test written or chosen after a first run let it survive
      - 5
-     - 12, 26, 28, 39 (``test_top_mutants``), 52 (``test_full_window`` of
-       the KV bench)
+     - 12, 26, 39 (``test_top_extremes``), 28
+       (``test_top_deadline_boundary``), 52 (``test_full_window`` of the KV
+       bench)
    * - proved equivalent by eqy
      - 6
      - 17, 20, 21, 44, 46, 48
@@ -404,13 +506,16 @@ and L to it.
 Coverage
 --------
 
-The simulator counts no line or branch coverage, so ``make coverage`` runs the
-same cocotb tests under Verilator: the three unit benches and every module of
-``TOP_MODULES`` in the Makefile. Each bench and each module is a make target
-of its own, so ``make -j`` runs them side by side. The top-level modules share
-one Verilator model, which is built once. Then the coverage files are merged
-and the report is written to ``build/coverage/report/summary.txt``, with
-annotated sources beside it.
+The simulator counts no line or branch coverage, so ``make coverage`` runs
+cocotb tests again under Verilator: the unit benches of both blocks (mac, smax
+and kvpage, and the AFC's lane bench) and the top-level modules named in
+``COVERAGE_MODULES`` in the Makefile. ``make test`` runs every top-level
+module, and coverage runs the cheaper subset described below. Each bench and
+each module is a make target of its own, so ``make -j`` runs them side by
+side. The top-level modules of each block share one Verilator model of that
+block, which is built once. The coverage files of each block are merged apart,
+and the report is written to ``build/coverage/report/summary.txt``, with a
+table per block and the annotated sources in a folder per block beside it.
 
 Every run starts from random initial state, in which every register and
 memory has its own random value (Verilator's seed differs per module), holds
@@ -426,13 +531,35 @@ driver) reads the value after that edge and ends its transfer a cycle late.
 The target fails when any of these holds:
 
 - a run fails, does not finish, or writes no coverage file,
-- lines or branches of the shipped RTL (``rtl/lntl_attn.f``), counted over the
-  whole design, are below 90%,
-- a cover point of the plan is missed and is not a known issue.
+- lines or branches of Lintel-ATTN's shipped RTL (``rtl/lntl_attn.f``),
+  counted over the whole design, are below 90%,
+- lines or branches of Lintel-AFC's shipped RTL (``rtl/lntl_afc.f``) are below
+  90% in any one file or over the whole block,
+- a cover point of either plan is missed and is not a known issue.
 
 Lines left out of the figures are listed with their reason in
 ``dv/coverage/exclusions.txt``. Only code that cannot be reached in the
-product may be excluded.
+product may be excluded, with one exception for Lintel-AFC: a function whose
+lines Verilator does not count at all (see the AFC verification notes).
+
+Run choice
+~~~~~~~~~~
+
+``make coverage`` may run fewer top-level modules than ``make test``, as long
+as its own run meets the figures above and reaches every cover point of both
+blocks. ``dv/coverage/choose_runs.py`` reads finished run folders of one
+block, gives each run's CPU time and the lines, branches and cover points that
+no other run reaches, and picks the runs with the most gain per CPU second
+until the set reaches every cover point and the line and branch figures of all
+runs within a set slack. For Lintel-AFC it chose ``test_afc_corners`` and
+``test_afc_cover`` beside the lane bench (see the AFC verification notes).
+
+Lintel-ATTN still runs every module of ``TOP_MODULES``. Its modules have not
+been measured in full under coverage, so no subset has been shown to keep
+its figures and its 55 cover points. The cost of each run is written to its
+``time.txt`` as wall and CPU seconds, so a later run of ``make coverage``
+gives the input for that choice.
+
 
 Cover points
 ~~~~~~~~~~~~
