@@ -22,7 +22,7 @@ FILE_LISTS = {"lntl_attn.f": (), "lntl_afc.f": ("lntl_attn.f",)}
 NOT_DRAWN = ("lntl_pkg", "lntl_tab_pkg", "lntl_attn", "lntl_afc_pkg", "lntl_afc_tab_pkg", "lntl_afc")
 SOURCE_BYTES = 1 << 20
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
-FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
+FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "caught"]
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
