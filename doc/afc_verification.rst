@@ -254,10 +254,11 @@ Mutants
 Rows 61 to 90 of ``dv/mutants/table.csv`` come from ``draw.py 15 15 61
 rtl/lntl_afc.f``, which draws over the AFC's own files and leaves out the
 files that Lintel-ATTN's list already holds. These are deliberate test bugs,
-each applied to a copy. Each row names the tests that reach its line.
+each applied to a copy. Each row names one test, the one that killed it in
+the least time of the tests that reach its line.
 
 - 25 rows are killed by tests. Rows 62 and 63 survived every earlier test and
-  are killed by ``test_afc_mutants``, whose tests run ticks back to back from
+  are killed by ``test_afc_startup``, whose tests run ticks back to back from
   the end of the clear walk after a window write, and count snapshot
   intervals from reset.
 - Rows 80, 83, 84, 88 and 89 are proved equivalent by ABC's sequential
@@ -277,9 +278,10 @@ each applied to a copy. Each row names the tests that reach its line.
   verdict, both on row 89 and on a planted fault that a CTRL read shows. Each
   proof method was checked once on a planted fault in a copy, which it
   reported not equivalent.
-- The runner counts a row as killed only from the cocotb results. A mutant
-  that only a bound checker catches counts as a survivor, so the checkers add
-  no kills to the table.
+- In 15 of the 25 kills a checker assertion failed together with the test
+  (62 to 67, 71, 73, 74, 77 to 79, 81, 85 and 87). No AFC row is caught by an
+  assertion alone. The ``caught`` column of the table holds this for every
+  row, from the last full run.
 
 Coverage
 --------

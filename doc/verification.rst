@@ -383,7 +383,7 @@ counts as a time-out.
 
 The column ``caught`` of the table says what caught each killed row in the
 last full run: ``test``, ``assertion`` or ``test and assertion``. It is empty
-for proved and waived rows. The runner prints what caught every row and
+for a row that was not killed. The runner prints what caught every row and
 notes each row where that differs from the column, without failing on it.
 
 A row that stays open can be listed in ``dv/known_issues.txt`` as
@@ -444,10 +444,17 @@ At most two survivors may be waived, each with its reason in
 Mutant results
 ~~~~~~~~~~~~~~
 
-The ``make mutants`` run inside one local ``.ci/run`` on the final sources,
-on three jobs (``MUTANT_JOBS=3``) beside the other CI targets on eight cores,
-gave the results below. It took 1,057 s of wall time and 3,152 s of runs, and
-reported 58 rows passed, no known issue and no failure.
+The last full ``make mutants`` run (``MUTANT_JOBS=3``) used the test column,
+runner and tests of this version on the sources from just before the softmax
+was split into its units. It ran on eight cores shared with other work, at a
+load average of about 40. It took 3,551 s of wall time, 10,590 s of runs and
+3,700 s of CPU, and reported 87 rows passed, no known issue and one failure.
+The failure is row 5, whose ``dsec`` proof reached the 20-minute limit under
+that load (it took 417 s on an idle machine). The same run with the earlier
+test column, in which eleven rows named several tests or a whole bench, took
+3,946 s of wall time, 11,681 s of runs and 3,863 s of CPU, with the same
+failure. The proofs take most of the time, and a proof stopped at its limit
+is counted in the CPU time only in part. The Lintel-ATTN rows ended as below.
 
 .. list-table::
    :header-rows: 1
@@ -464,6 +471,9 @@ reported 58 rows passed, no known issue and no failure.
      - 12, 26, 39 (``test_top_extremes``), 28
        (``test_top_deadline_boundary``), 52 (``test_full_window`` of the KV
        bench)
+   * - killed by a failed checker assertion alone
+     - 1
+     - 36
    * - proved equivalent by eqy
      - 6
      - 17, 20, 21, 44, 46, 48
@@ -471,17 +481,28 @@ reported 58 rows passed, no known issue and no failure.
      - 1
      - 51
    * - proved equivalent by ABC's ``dsec``
-     - 3
-     - 5, 53, 58 (softmax, 417 s, 108 s and 108 s)
-   * - waived
      - 2
-     - 36, 56
+     - 53, 58 (softmax)
+   * - proof time-out
+     - 1
+     - 5 (softmax)
+   * - waived
+     - 1
+     - 56
    * - removed, line gone
      - 2
      - 40, 54
    * - no build
      - 0
      -
+
+In 14 of the kills a checker assertion failed (1, 6, 7, 8, 10, 12, 15, 33,
+36, 38, 39, 41, 57 and 59), in all but one of them together with the test.
+Mutant 36 sets the host flush request in every cycle of a reset. It was
+waived as equivalent, because no register, page, mask or counter shows the
+extra request. The register block's checker reports it as a flush request
+longer than one cycle (``a_flush_pulse``), so it now counts as killed and
+its waiver was removed.
 
 The softmax rows were proved by eqy before the softmax was pipelined. On the
 pipelined softmax eqy did not finish within the proof limit, so they moved to
