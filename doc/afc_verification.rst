@@ -261,23 +261,21 @@ the least time of the tests that reach its line.
   are killed by ``test_afc_startup``, whose tests run ticks back to back from
   the end of the clear walk after a window write, and count snapshot
   intervals from reset.
-- Rows 80, 83, 84, 88 and 89 are proved equivalent by ABC's sequential
+- Rows 80, 83, 84 and 88 are proved equivalent by ABC's sequential
   equivalence check (``dsec``). Rows 80 and 84 widen a zero-extended read-data
   slice of the register block, row 83 changes the shift clamp's compare at the
   value it clamps to, and row 88 runs a channel loop one index past the end
   of its arrays. They are proved on their unit (``afc_csr.ys`` with a flat
   wrapper, ``afc_ctl_step.ys``).
-- Row 89 sets the reset value of the sampled EN bit, which the control unit's
-  cfg output shows before the first tick, so it is not equivalent on that
-  unit alone. It is proved on ``lntl_afc_cfg_flat``, which holds the control
-  unit and every reader of the sampled settings (probe, histories, monitor)
-  with the rest of the links as free ports. That the top is equivalent
-  follows from the top's wiring, where those four units are the only ends of
-  the settings link. That step was read, not proved.
+- Row 89 left the table because its line is gone. It set the reset value of
+  the sampled EN bit in the control unit's own copy of the settings' reset
+  values, and both the control unit and the register block now take those
+  values from one package constant. Its proof on a cut of the control unit
+  and the readers of the settings went with it.
 - ``dsec`` on the whole AFC top (17,109 flops) ran 20 minutes without a
-  verdict, both on row 89 and on a planted fault that a CTRL read shows. Each
-  proof method was checked once on a planted fault in a copy, which it
-  reported not equivalent.
+  verdict, on a planted fault that a CTRL read shows. Each proof method was
+  checked once on a planted fault in a copy, which it reported not
+  equivalent.
 - In 15 of the 25 kills a checker assertion failed together with the test
   (62 to 67, 71, 73, 74, 77 to 79, 81, 85 and 87). No AFC row is caught by an
   assertion alone. The ``caught`` column of the table holds this for every

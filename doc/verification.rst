@@ -335,15 +335,19 @@ fallback flag, offer and mask-command rules next to the order check.
 Mutants
 -------
 
-``dv/mutants/table.csv`` holds 88 deliberate test bugs, 58 of Lintel-ATTN
-and 30 of Lintel-AFC (rows 61 to 90, described in the AFC verification notes). Each is a one-line
+``dv/mutants/table.csv`` holds 87 deliberate test bugs, 58 of Lintel-ATTN
+and 29 of Lintel-AFC (rows 61 to 90, described in the AFC verification notes). Each is a one-line
 fault on an RTL line drawn with shuf by ``dv/mutants/draw.py``, which picks the
 fault from a fixed list of operators and files the line as control or datapath
 logic. The table keeps the drawn line, its old and new text and the test that
 catches it. A new draw only adds rows, and a line already in the table is never
 drawn again. A row leaves the table only when its copy does not build or its
 line is gone. Rows 40 and 54 left it when the pipelined softmax weight and the
-pipelined LNS8 output converter rewrote their lines.
+pipelined LNS8 output converter rewrote their lines, and row 89 when the AFC's
+settings reset values became one package constant. When the softmax was split
+into its units, rows 5 and 7 moved whole to ``lntl_smax_score.sv`` and rows 53
+and 58 to ``lntl_smax_quotient.sv``, and their rows now name those files and
+lines.
 
 - Rows 1 to 30 came from the first draw, whose random source was the seed's
   digits repeated. That source is not random, so the draw clustered (nine of
