@@ -154,13 +154,15 @@ $(addprefix test-afc-top-,$(AFC_TOP_MODULES)): test-afc-top-%:
 # Every unit bench and top-level module runs as its own target under Verilator, the top-level ones
 # of each block on one shared model. The runs go on past a failure (make -k), so that the report
 # shows what was reached, and the target then fails.
-# make test runs every module of TOP_MODULES and AFC_TOP_MODULES. Coverage runs the modules named
-# here. For Lintel-AFC they are the cheapest measured set that keeps every AFC file above the target
-# and reaches every AFC cover point. Lintel-ATTN still runs every module, because the cost and reach
-# of its modules under coverage have not been measured in full.
-COVERAGE_MODULES := $(TOP_MODULES) test_afc_corners test_afc_cover
+# make test runs every unit bench and every module of TOP_MODULES and AFC_TOP_MODULES. Coverage runs
+# only the benches and modules named here, the cheapest set of the measured runs that keeps the
+# figures and every cover point of both blocks (the verification notes give the measurement).
+COVERAGE_MODULES := test_smax test_top_cover test_top_coverage test_top_regs test_top_review2 \
+                    test_top_review_deadline test_top_errors test_afc_lane test_afc_corners test_afc_cover
 COVERAGE_ATTN_MODULES := $(filter $(TOP_MODULES),$(COVERAGE_MODULES))
 COVERAGE_AFC_MODULES := $(filter $(AFC_TOP_MODULES),$(COVERAGE_MODULES))
+COVERAGE_UNIT_BENCHES := $(filter $(UNIT_BENCHES),$(COVERAGE_MODULES:test_%=%))
+COVERAGE_AFC_UNIT_BENCHES := $(filter $(AFC_UNIT_BENCHES),$(COVERAGE_MODULES:test_afc_%=%))
 COVERAGE_UNITS := $(addprefix coverage-unit-,$(UNIT_BENCHES))
 COVERAGE_TOPS := $(addprefix coverage-top-,$(TOP_MODULES))
 COVERAGE_AFC_UNITS := $(addprefix coverage-afc-unit-,$(AFC_UNIT_BENCHES))
@@ -178,18 +180,20 @@ coverage:
 	  --out $(COVERAGE_DIR)/report --model $(COVERAGE_TOP_MODEL) --model $(COVERAGE_AFC_TOP_MODEL) \
 	  --block attn $(RTL_LIST) dv/coverage/points.txt u_attn_cov total \
 	  --block afc $(AFC_RTL_LIST) dv/coverage/afc_points.txt u_afc_cov every-file \
-	  --runs attn $(foreach u,$(UNIT_BENCHES),$(COVERAGE_DIR)/unit-$(u)) \
+	  --runs attn $(foreach u,$(COVERAGE_UNIT_BENCHES),$(COVERAGE_DIR)/unit-$(u)) \
 	    $(foreach m,$(COVERAGE_ATTN_MODULES),$(COVERAGE_DIR)/top-$(m)) \
-	  --runs afc $(foreach u,$(AFC_UNIT_BENCHES),$(COVERAGE_DIR)/afc-unit-$(u)) \
+	  --runs afc $(foreach u,$(COVERAGE_AFC_UNIT_BENCHES),$(COVERAGE_DIR)/afc-unit-$(u)) \
 	    $(foreach m,$(COVERAGE_AFC_MODULES),$(COVERAGE_DIR)/afc-top-$(m)) || status=1; \
 	echo "coverage: $$(( $$(date +%s) - start )) s wall time" | tee -a $(COVERAGE_DIR)/report/summary.txt; \
 	exit $$status
 
 # The shared models first, since every top-level run waits for one, then the longest runs.
 coverage-runs: $(COVERAGE_TOP_MODEL)/Vtop $(COVERAGE_AFC_TOP_MODEL)/Vtop \
-               $(addprefix coverage-top-,$(filter $(COVERAGE_ATTN_MODULES),$(TOP_LONGEST))) coverage-unit-kvpage \
+               $(addprefix coverage-top-,$(filter $(COVERAGE_ATTN_MODULES),$(TOP_LONGEST))) \
                $(addprefix coverage-top-,$(COVERAGE_ATTN_MODULES)) \
-               $(addprefix coverage-afc-top-,$(COVERAGE_AFC_MODULES)) $(COVERAGE_UNITS) $(COVERAGE_AFC_UNITS)
+               $(addprefix coverage-afc-top-,$(COVERAGE_AFC_MODULES)) \
+               $(addprefix coverage-unit-,$(COVERAGE_UNIT_BENCHES)) \
+               $(addprefix coverage-afc-unit-,$(COVERAGE_AFC_UNIT_BENCHES))
 
 $(COVERAGE_UNITS): coverage-unit-%:
 	$(COVERAGE_RUN) build $(COVERAGE_DIR)/unit-$*/obj tb_$* dv/units/$*/tb_$*.f --public-flat-rw
@@ -203,7 +207,7 @@ $(COVERAGE_TOPS): coverage-top-%: $(COVERAGE_TOP_MODEL)/Vtop
 
 # the AFC alone, for a look at its coverage (the report of make coverage needs both blocks)
 coverage-afc-runs: $(COVERAGE_AFC_TOP_MODEL)/Vtop $(addprefix coverage-afc-top-,$(COVERAGE_AFC_MODULES)) \
-                   $(COVERAGE_AFC_UNITS)
+                   $(addprefix coverage-afc-unit-,$(COVERAGE_AFC_UNIT_BENCHES))
 
 $(COVERAGE_AFC_UNITS): coverage-afc-unit-%:
 	$(COVERAGE_RUN) build $(COVERAGE_DIR)/afc-unit-$*/obj tb_afc_$* dv/afc/$*/tb_afc_$*.f --public-flat-rw

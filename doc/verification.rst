@@ -570,21 +570,87 @@ lines Verilator does not count at all (see the AFC verification notes).
 Run choice
 ~~~~~~~~~~
 
-``make coverage`` may run fewer top-level modules than ``make test``, as long
-as its own run meets the figures above and reaches every cover point of both
-blocks. ``dv/coverage/choose_runs.py`` reads finished run folders of one
+``make coverage`` may run fewer benches and modules than ``make test``, as
+long as its own run meets the figures above and reaches every cover point of
+both blocks. ``dv/coverage/choose_runs.py`` reads finished run folders of one
 block, gives each run's CPU time and the lines, branches and cover points that
 no other run reaches, and picks the runs with the most gain per CPU second
 until the set reaches every cover point and the line and branch figures of all
-runs within a set slack. For Lintel-AFC it chose ``test_afc_corners`` and
-``test_afc_cover`` beside the lane bench (see the AFC verification notes).
+given runs within a slack of 0.5 points. For Lintel-AFC it chose
+``test_afc_corners`` and ``test_afc_cover`` beside the lane bench (see the AFC
+verification notes).
 
-Lintel-ATTN still runs every module of ``TOP_MODULES``. Its modules have not
-been measured in full under coverage, so no subset has been shown to keep
-its figures and its 55 cover points. The cost of each run is written to its
-``time.txt`` as wall and CPU seconds, so a later run of ``make coverage``
-gives the input for that choice.
+For Lintel-ATTN we measured the three unit benches and ten of the nineteen
+top-level modules on one model, on a machine shared with other work. The
+chosen set is the smax bench, ``test_top_cover``, ``test_top_coverage``,
+``test_top_regs``, ``test_top_review2``, ``test_top_review_deadline`` and
+``test_top_errors``, 1,251 of the 2,474 CPU seconds of all measured runs.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Run
+     - CPU s
+     - Reached by no other measured run
+   * - mac bench
+     - 20
+     - nothing
+   * - smax bench
+     - 13
+     - one branch
+   * - kvpage bench
+     - 590
+     - nothing
+   * - ``test_top_cover``
+     - 136
+     - ``c_event_kv_wb_drop``, ``c_gap_32767``, ``c_mask_backpressure``,
+       ``c_reset_in_reload``
+   * - ``test_top_coverage``
+     - 103
+     - 4 lines, 4 branches
+   * - ``test_top_regs``
+     - 88
+     - 9 lines, 1 branch
+   * - ``test_top_review2``
+     - 21
+     - nothing
+   * - ``test_top_extremes``
+     - 36
+     - nothing
+   * - ``test_top_deadline_boundary``
+     - 75
+     - nothing
+   * - ``test_top_review_deadline``
+     - 241
+     - ``c_deadline_1``, ``c_deadline_2``, ``c_deadline_last_ffn``
+   * - ``test_top_weight_errors``
+     - 289
+     - nothing
+   * - ``test_top_errors_in_flight``
+     - 213
+     - nothing
+   * - ``test_top_errors``
+     - 649
+     - ``c_gap_112``, ``c_rotated_page_abort``
+
+The chosen runs give 99.6% of lines (2,536 of 2,545) and 98.9% of branches
+(1,107 of 1,119) and all 55 cover points. All measured runs together give
+99.6% and 99.0% (1,108 branches). The report script gave these figures from
+the run folders, not from one ``make coverage`` run of the chosen set. The
+one complete ``make coverage`` run, on an earlier set (nine of the cheaper
+modules with the three benches, and every AFC module), took 3,477 s of wall
+time at ``-j4``. It gave 99.6% and 99.0% for Lintel-ATTN with 53 of 55 cover
+points, because ``test_top_errors`` was not in that set, and every AFC run
+failed in the checkers.
+
+Not measured: ``test_top``, ``test_top_recovery_kv_early`` and
+``test_top_recovery_kv_late``, which were stopped unfinished after about 290
+CPU seconds each, and ``test_top_abort``, ``test_top_accuracy``,
+``test_top_review``, ``test_top_recovery_reload``,
+``test_top_recovery_deadline`` and ``test_top_stress``, which were not
+started. Their cost and reach under coverage are unknown, and none of them is
+needed for the figures above.
 
 Cover points
 ~~~~~~~~~~~~
