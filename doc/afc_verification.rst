@@ -463,6 +463,57 @@ runs every AFC module on the simulator.
 CPU times are user and system seconds of each run on a machine shared with
 other work.
 
+Sign-off
+--------
+
+The sign-off targets of the AFC run outside CI, as those of Lintel-ATTN do.
+Each ran once on commit 3c09512, whose last change to the AFC RTL is
+683bfd4. The figures are in the README.
+
+- ``make afc-pnr`` synthesizes the block again with the router's layout
+  figures and lays it out whole under the OpenROAD flow scripts, from
+  ``syn/afc_config.mk`` and ``syn/afc_constraints.sdc``, at the two ASAP7
+  corners WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C). The core is sized
+  for 45% utilization, and hold is repaired 15 ps past zero as for
+  Lintel-ATTN. ``syn/pnr_check.py`` then reads the final reports and fails on
+  a missing report or a line that does not parse, a router DRC violation, an
+  unrouted net, a slew, capacitance or fanout violation, and negative setup
+  or hold slack at either corner. The equivalence checker proves the routed
+  netlist equal to the RTL, and only its exit status 0 passes.
+- ``make afc-gls`` starts the netlist of ``make afc-synth`` in four states
+  with every flip-flop at X and every input at its idle level, and holds
+  reset for 8 cycles. The seven control outputs (both TREADY, both TVALID,
+  PREADY, PSLVERR and irq_o) must be known in every cycle, low in reset and
+  through the clear walk, and then for 64 cycles at their idle levels: both
+  TREADY high, both TVALID, PSLVERR and irq_o low. PREADY is only required
+  known there, because the interface notes give it no level while PSEL is
+  low. A read of ID must then return 0x41460001 without PSLVERR. The last
+  cycle of the walk is only required known, since the top-level tests
+  measure the walk to the cycle.
+- ``make afc-gls`` then runs ``test_afc_top.main`` on the white_a set (2,000
+  ticks with stalls, bursts, underruns and host traffic) on the same netlist,
+  scored against the model as in RTL simulation.
+
+The layout met every check on its first attempt, and no RTL change was made
+for timing. Some limits of these runs matter for reading them:
+
+- The top-level test runs in the simulator's compiled two-state mode from a
+  random start state, with one seed, no timing and the flow's flip-flop
+  models, as for Lintel-ATTN. Only the reset check runs from X in four
+  states. The bound checkers are left out, because they bind to units and
+  signals that the netlist does not keep.
+- Both gate-level runs take the netlist of ``make afc-synth``. The routed
+  netlist is covered by the equivalence proof alone.
+- The proof lets the netlist take any value where the reference holds x (in
+  constants and memory reads), and runs with registers free, not paired.
+- Every port but the clock, reset included, has a 500 ps maximum and a
+  50 ps minimum delay against a virtual clock that layout aligns with the
+  arrival of the clock at the registers. The chip's top level has to honour
+  them against its own tree.
+- Not run: the flow's KLayout DRC deck and LVS on the GDS, timing with
+  on-chip variation derates or crosstalk, and a four-state gate-level run of
+  the top-level test.
+
 Not done
 --------
 
