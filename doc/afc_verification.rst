@@ -517,6 +517,6 @@ for timing. Some limits of these runs matter for reading them:
 Not done
 --------
 
-The AFC has no layout yet. Its synthesis (``make afc-synth``) runs outside
-CI. Its coverage figures come from runs on a copy of its checkers, not from
+Its synthesis, layout and gate-level runs (``make afc-synth``, ``make
+afc-pnr``, ``make afc-gls``) run outside CI. Its coverage figures come from runs on a copy of its checkers, not from
 ``make coverage`` (see Coverage).
