@@ -518,5 +518,5 @@ Not done
 --------
 
 Its synthesis, layout and gate-level runs (``make afc-synth``, ``make
-afc-pnr``, ``make afc-gls``) run outside CI. Its coverage figures come from runs on a copy of its checkers, not from
-``make coverage`` (see Coverage).
+afc-pnr``, ``make afc-gls``) run outside CI. Its coverage figures come from
+runs on a copy of its checkers, not from ``make coverage`` (see Coverage).
