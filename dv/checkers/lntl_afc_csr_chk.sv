@@ -45,10 +45,11 @@ module lntl_afc_csr_chk
     past_valid_q <= checks_on && rst_ni;
   end
 
-  // The checks are gated by a flop, because disable iff sees the values after the clock edge.
+  // The checks are gated by a flop, because disable iff sees the values after the clock edge in
+  // the simulator. Reset gates them as well, because Verilator takes them from before the edge.
   // Past values count only from a cycle out of reset, so that a one-cycle reset never pairs them
   // with the state from before it.
-  assign checks_on = running_q && reset_seen_q;
+  assign checks_on = running_q && reset_seen_q && rst_ni;
 
   // Reset from its second cycle, as the first still shows the state from before it, then the
   // clear walk.

@@ -38,8 +38,9 @@ module lntl_afc_hist_chk
     running_q <= rst_ni;
   end
 
-  // The checks are gated by a flop, because disable iff sees the values after the clock edge.
-  assign checks_on = running_q && reset_seen_q;
+  // The checks are gated by a flop, because disable iff sees the values after the clock edge in
+  // the simulator. Reset gates them as well, because Verilator takes them from before the edge.
+  assign checks_on = running_q && reset_seen_q && rst_ni;
 
   a_known_controls :
   assert property (@(posedge clk_i) disable iff (!checks_on) !$isunknown(
