@@ -40,7 +40,7 @@
 #define LNTL_AFC_PE(channel)                 (LNTL_AFC_PE0 + 8u * (channel))
 
 /* RESET VALUES */
-#define LNTL_AFC_ID_VALUE                    0x41460001u
+#define LNTL_AFC_ID_VALUE                    0x41460100u
 #define LNTL_AFC_DELAY_RESET                 8u
 #define LNTL_AFC_MU_SHIFT_RESET              10u
 #define LNTL_AFC_DELTA_RESET                 0x00005555u  /* 64 x PROBE_MIN^2 / 3 */

@@ -126,8 +126,8 @@ register as it was. Every setting is sampled at the microphone transfer.
    * - 0x000
      - ID
      - RO
-     - 0x41460001
-     - block code 0x4146, major version 0, minor version 1
+     - 0x41460100
+     - block code 0x4146, major version 1, minor version 0
    * - 0x004
      - CTRL
      - RW

@@ -487,7 +487,7 @@ Each ran once on commit 3c09512, whose last change to the AFC RTL is
   through the clear walk, and then for 64 cycles at their idle levels: both
   TREADY high, both TVALID, PSLVERR and irq_o low. PREADY is only required
   known there, because the interface notes give it no level while PSEL is
-  low. A read of ID must then return 0x41460001 without PSLVERR. The last
+  low. A read of ID must then return 0x41460100 without PSLVERR. The last
   cycle of the walk is only required known, since the top-level tests
   measure the walk to the cycle.
 - ``make afc-gls`` then runs ``test_afc_top.main`` on the white_a set (2,000

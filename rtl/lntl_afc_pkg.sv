@@ -131,7 +131,7 @@ package lntl_afc_pkg;
   localparam logic [ApbAddrW-1:0] AddrPy1 = 12'h088;
   localparam logic [ApbAddrW-1:0] AddrPe1 = 12'h08C;
 
-  localparam logic [ApbDataW-1:0] IdValue = 32'h4146_0001;
+  localparam logic [ApbDataW-1:0] IdValue = 32'h4146_0100;
 
   // CTRL, IRQ AND COEF_ADDR FIELDS
   localparam int unsigned CtrlEn = 0;

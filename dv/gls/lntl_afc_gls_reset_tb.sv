@@ -11,7 +11,7 @@ module lntl_afc_gls_reset_tb;
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;
   localparam logic [ApbAddrW-1:0] AddrId = 12'h000;
-  localparam logic [ApbDataW-1:0] IdValue = 32'h4146_0001;
+  localparam logic [ApbDataW-1:0] IdValue = 32'h4146_0100;
 
   logic                        clk_i;
   logic                        rst_ni;

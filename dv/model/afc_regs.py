@@ -32,7 +32,7 @@ PE0 = 0x084
 PY1 = 0x088
 PE1 = 0x08C
 
-ID_VALUE = 0x41460001
+ID_VALUE = 0x41460100
 ADDR_MASK = 0xFFC  # PADDR bits 1:0 are ignored
 
 # CTRL fields

@@ -452,7 +452,7 @@ def test_window_auto_increment_and_wrap():
 
 
 RESET_VALUES = {
-    regs.ID: 0x41460001, regs.CTRL: 0, regs.STATUS: regs.STATUS_PREFILL, regs.DELAY: 8,
+    regs.ID: 0x41460100, regs.CTRL: 0, regs.STATUS: regs.STATUS_PREFILL, regs.DELAY: 8,
     regs.MU_SHIFT: 10, regs.DELTA: 0x5555, regs.PROBE_SEED: 1, regs.PROBE_RATIO: 0x3000,
     regs.PROBE_MIN: 32, regs.PROBE_MAX: 0x2000, regs.ENV_SHIFT: 0xA04, regs.PREFILL: 32,
     regs.POW_SHIFT: 7, regs.DIV_SHIFT: 2, regs.DIV_FLOOR: 0x4000, regs.DIV_HOLD: 64,
