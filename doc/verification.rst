@@ -736,3 +736,303 @@ once on the final RTL:
 Not run: the flow's KLayout DRC deck and LVS on the GDS, timing with on-chip
 variation derates or crosstalk, and a four-state gate-level run of the frame
 path. The figures are in the README.
+
+CI time
+-------
+
+``.ci/run`` on a clean clone took 26 minutes on eight cores before Lintel-AFC's
+tests and mutants were added, and 44 minutes after. CI stops a run at 120
+minutes and a later CI machine may have two cores, so we aim for 110 minutes
+with the whole run pinned to two cores and 30 minutes on eight.
+
+We measured each make target of both blocks once, with ``/usr/bin/time``
+(user plus system seconds of the target and every process it waited for),
+each in a build folder of its own, on the sources of the commit that added
+the mutant table and CI time to the README. Modules, proofs and coverage
+runs added after that commit (the Lintel-AFC proofs and coverage, and the
+newer Lintel-ATTN and Lintel-AFC test modules) are not in these figures. The
+machine has eight cores and was shared with other work for the whole
+measurement, at a load average of 9 to 42, so a target often got a tenth of
+a core. The wall seconds below
+therefore say more about the load than about the target, and the CPU seconds
+are the figure to compare. Runs that had not ended when these notes were
+written are given as the CPU seconds reached so far.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Make target
+     - CPU s
+     - Wall s
+     - Note
+   * - ``make test-top-test_top``
+     - over 1,261
+     -
+     - not finished
+   * - ``make test-top-test_top_recovery_kv_early``
+     - 790.6
+     - 6,275
+     -
+   * - ``make test-top-test_top_recovery_kv_late``
+     - 787.5
+     - 6,261
+     -
+   * - ``make test-top-test_top_recovery_reload``
+     - 793.0
+     - 6,297
+     -
+   * - ``make test-top-test_top_stress``
+     - 470.1
+     - 3,346
+     -
+   * - ``make test-top-test_top_errors``
+     - 579.7
+     - 3,552
+     -
+   * - ``make test-top-test_top_recovery_deadline``
+     - over 329
+     -
+     - not finished
+   * - ``make test-top-test_top_accuracy``
+     - over 342
+     -
+     - not finished
+   * - ``make test-top-test_top_review``
+     - 421.8
+     - 1,087
+     -
+   * - ``make test-top-test_top_abort``
+     - over 339
+     -
+     - not finished
+   * - ``make test-top-test_top_regs``
+     - 66.4
+     - 750
+     -
+   * - ``make test-top-test_top_review_deadline``
+     - 180.1
+     - 1,345
+     -
+   * - ``make test-top-test_top_weight_errors``
+     - 164.2
+     - 312
+     -
+   * - ``make test-top-test_top_cover``
+     - 103.0
+     - 1,072
+     -
+   * - ``make test-top-test_top_mutants``
+     - 82.6
+     - 697
+     -
+   * - ``make test-top-test_top_review2``
+     - 19.8
+     - 260
+     -
+   * - ``make test-top-test_top_coverage``
+     - 78.6
+     - 858
+     -
+   * - ``make test-unit-kvpage``
+     - 569.0
+     - 2,226
+     -
+   * - ``make test-unit-mac``
+     - 31.2
+     - 397
+     -
+   * - ``make test-unit-smax``
+     - 20.3
+     - 280
+     -
+   * - ``make test-model``
+     - 89.0
+     - 1,104
+     - pytest
+   * - ``make accuracy``
+     - 76.8
+     - 908
+     -
+   * - ``make afc-accuracy``
+     - 358.1
+     - 162
+     - NumPy on several threads
+   * - ``make test-afc-unit-lane``
+     - 6.7
+     - 107
+     -
+   * - ``make test-afc-top-test_afc_top``
+     - 290.9
+     - 3,712
+     -
+   * - ``make test-afc-top-test_afc_corners``
+     - 112.1
+     - 1,559
+     -
+   * - ``make test-afc-top-test_afc_review``
+     - 181.0
+     - 2,479
+     -
+   * - ``make test-afc-top-test_afc_mutants``
+     - 19.4
+     - 246
+     - renamed test_afc_startup later
+   * - ``make lint``
+     - 7.4
+     - 11
+     -
+   * - ``make elab``
+     - 0.6
+     - 1
+     -
+   * - ``make formal-kvpage-passes``
+     - 9.2
+     - 12
+     -
+   * - ``make formal-kvpage-begin``
+     - 15.5
+     - 29
+     -
+   * - ``make formal-kvpage-drain``
+     - 10.7
+     - 17
+     -
+   * - ``make formal-kvpage-cover``
+     - 158.9
+     - 308
+     -
+   * - ``make formal-table-prove``
+     - 109.1
+     - 198
+     -
+   * - ``make formal-table-cover``
+     - 12.7
+     - 37
+     -
+   * - ``make formal-post_mask-prove``
+     - 4.3
+     - 14
+     -
+   * - ``make formal-post_mask-cover``
+     - 2.5
+     - 8
+     -
+
+``make coverage`` and ``make mutants`` were not run here. In the 44-minute
+run they took 2,659 s and 1,311 s of wall time side by side (README). The
+per-run CPU records that ``make coverage`` writes, from a partial run on a
+later version, give 136, 103, 88,
+36 and 21 CPU-s for ``test_top_cover``, ``test_top_coverage``,
+``test_top_regs``, ``test_top_extremes`` and ``test_top_review2``, which puts a
+top-level module under Verilator with coverage at about the CPU time of the
+same module on the simulator (``test_top_review2`` 19.8 CPU-s). The Verilator
+builds of the two tops took 1,611 s and 914 s of wall time under the same
+load.
+
+Where the time goes
+~~~~~~~~~~~~~~~~~~~
+
+The simulator compiles and runs in one call. A module with one empty test
+took 3.5 CPU-s on ``lntl_attn_tb`` and 3.3 CPU-s on ``lntl_afc``, start of the
+Python side included. Compiling each top once for all its modules would save
+at most about 90 CPU-s over the 25 simulator modules of ``make test``, so we
+kept one call per module. Three settings of the simulator for threads and
+its two-state mode left ``test_top.smoke`` at 24 to 26 CPU-s
+(``tools/README.rst``).
+
+Sampled profiles (``perf record``, 200 samples a second) split the CPU
+between the simulator and Python as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Run and phase
+     - Simulator
+     - Python
+     - NumPy
+   * - ``test_top.smoke`` (weight load and a few frames)
+     - 61%
+     - 30%
+     - 1%
+   * - ``test_top`` in its third test
+     - 76%
+     - 18%
+     - under 1%
+   * - ``test_top_stress`` after its load
+     - 98%
+     - under 1%
+     - under 1%
+   * - ``test_top_recovery_kv_late`` after its second injection, frames
+       sent one at a time with the model in the simulator's process
+     - 57%
+     - 30%
+     - 9%
+   * - ``test_afc_review.a2_probe_after_reset`` (APB reads of both banks
+       after every tick), with the trial testbench described below
+     - 32%
+     - 56%
+     - 1%
+
+Most of the Lintel-ATTN time is spent in the simulator itself, so a cheaper
+testbench cannot cut it by much. The Lintel-AFC monitor wakes at every edge
+and reads seven ports there. We tried keeping those seven ports from their
+value changes instead, together with an APB driver that sleeps over wait
+states until PREADY rises. In the runs below the logs, the figures and the end time of every test
+matched the runs without the trial, and in ``a2_probe_after_reset`` the kept
+values matched a read at every edge that the monitor sampled (about
+51,000). The CPU time moved as follows (one run
+each, side by side):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Run
+     - CPU s before
+     - CPU s with the trial
+   * - ``make test-afc-top-test_afc_corners``
+     - 112.1
+     - 94.3
+   * - ``make test-afc-top-test_afc_mutants``
+     - 19.4
+     - 19.3
+   * - ``test_afc_corners.underrun_after_prefill`` alone
+     - 16.4
+     - 13.3
+   * - ``test_afc_review.a2_probe_after_reset`` alone
+     - 17.6
+     - 18.5
+
+The trial saves about a sixth of the Lintel-AFC modules' time, some 1 to 2
+CPU-minutes of CI in all, and it is not in the testbench. Under Verilator
+the clock edge and the port changes of one evaluation reach Python in one
+batch, so a port kept from its value change may show the value before or
+after the edge while a read shows the value after it. The AFC runs of
+``make coverage`` were still being brought up on Verilator and were not run
+with the trial, and the gain does not justify that risk.
+
+No test was shortened. The longest modules measure figures of the README
+(latency, utilization, accuracy, recovery and abort drain), and a shorter
+stress or error module could not be rerun in full on this machine to show
+that it still reaches what it checks. The order of the ``ci`` and ``test``
+prerequisites is unchanged: the longest Lintel-ATTN modules already start
+first, and the Lintel-AFC modules measured here take 0.3 to 3 CPU-minutes
+each.
+
+Two cores
+~~~~~~~~~
+
+The README puts CI at about 330 CPU-minutes, measured target by target under
+load. Two cores give at best 165 minutes of wall time for that, past both
+the aim of 110 minutes and CI's limit of 120. This is an estimate from CPU
+time, not a measured two-core run, and none was made. To reach 110 minutes
+on two cores, CI has to come down to at most 220 CPU-minutes, less the time
+lost at the end of the run when one core waits, so about 110 CPU-minutes have
+to go. The targets of the first table that ended add up to 110
+CPU-minutes, and those still running had reached 38 CPU-minutes. The
+largest cost in ``make test`` is the Lintel-ATTN top-level modules on the
+simulator, led by ``test_top`` (still running at 1,261 CPU-s) and the three
+recovery modules (788 to 793 CPU-s each), with ``make coverage`` and ``make
+mutants`` running the same modules again.
