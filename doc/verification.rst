@@ -120,6 +120,13 @@ Test plan
        and the error log at each quiet point. The seed comes from
        ``COCOTB_RANDOM_SEED``
      - ``make test-top-test_top_stress``
+   * - errors while frames run
+     - single and double bit flips in KV and weight words at random cycles
+       of a running frame, in closed, ping and pong pages of every layer and
+       in every weight region. Each mask must match one of the model's
+       outcomes (the word read in this frame, or later or never), and the
+       counters and the error log must agree with the outcome that matched
+     - ``make test-top-test_top_errors_in_flight``
 
 Stress runs
 -----------
