@@ -281,7 +281,7 @@ status of each test is in the known-issues list of the README.
      - The notes name both causes. The boundary test repeats one frame from
        reset for its measurement, its abort at DEADLINE - 1 and its commit at
        DEADLINE.
-     - ``test_top_mutants.deadline_boundary_from_reset`` (kills mutant 28)
+     - ``test_top_deadline_boundary.deadline_boundary_from_reset`` (kills mutant 28)
    * - D12
      - With ideal clocks and no buffering, the fade-in of the mask unit missed
        533 MHz by 84 ps: the reach 8 - k was formed from the sequencer's fade
