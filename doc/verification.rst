@@ -760,10 +760,10 @@ runs added after that commit (the Lintel-AFC proofs and coverage, and the
 newer Lintel-ATTN and Lintel-AFC test modules) are not in these figures. The
 machine has eight cores and was shared with other work for the whole
 measurement, at a load average of 9 to 42, so a target often got a tenth of
-a core. The wall seconds below
-therefore say more about the load than about the target, and the CPU seconds
-are the figure to compare. Runs that had not ended when these notes were
-written are given as the CPU seconds reached so far.
+a core. The wall seconds below therefore say more about the load than about
+the target, and the CPU seconds are the figure to compare. Runs that had not
+ended when these notes were written are given as the CPU seconds reached so
+far.
 
 .. list-table::
    :header-rows: 1
@@ -774,7 +774,7 @@ written are given as the CPU seconds reached so far.
      - Wall s
      - Note
    * - ``make test-top-test_top``
-     - over 1,261
+     - over 1,494
      -
      - not finished
    * - ``make test-top-test_top_recovery_kv_early``
@@ -798,21 +798,21 @@ written are given as the CPU seconds reached so far.
      - 3,552
      -
    * - ``make test-top-test_top_recovery_deadline``
-     - over 329
+     - 416.2
+     - 500
      -
-     - not finished
    * - ``make test-top-test_top_accuracy``
-     - over 342
+     - 388.2
+     - 459
      -
-     - not finished
    * - ``make test-top-test_top_review``
      - 421.8
      - 1,087
      -
    * - ``make test-top-test_top_abort``
-     - over 339
+     - 364.0
+     - 447
      -
-     - not finished
    * - ``make test-top-test_top_regs``
      - 66.4
      - 750
@@ -1037,9 +1037,9 @@ the aim of 110 minutes and CI's limit of 120. This is an estimate from CPU
 time, not a measured two-core run, and none was made. To reach 110 minutes
 on two cores, CI has to come down to at most 220 CPU-minutes, less the time
 lost at the end of the run when one core waits, so about 110 CPU-minutes have
-to go. The targets of the first table that ended add up to 110
-CPU-minutes, and those still running had reached 38 CPU-minutes. The
+to go. The targets of the first table that ended add up to 130
+CPU-minutes, and those still running had reached 25 CPU-minutes. The
 largest cost in ``make test`` is the Lintel-ATTN top-level modules on the
-simulator, led by ``test_top`` (still running at 1,261 CPU-s) and the three
+simulator, led by ``test_top`` (still running at 1,494 CPU-s) and the three
 recovery modules (788 to 793 CPU-s each), with ``make coverage`` and ``make
 mutants`` running the same modules again.
