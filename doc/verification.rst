@@ -926,16 +926,15 @@ far.
      - 8
      -
 
-``make coverage`` and ``make mutants`` were not run here. In the 44-minute
-run they took 2,659 s and 1,311 s of wall time side by side (README). The
-per-run CPU records that ``make coverage`` writes, from a partial run on a
-later version, give 136, 103, 88,
-36 and 21 CPU-s for ``test_top_cover``, ``test_top_coverage``,
-``test_top_regs``, ``test_top_extremes`` and ``test_top_review2``, which puts a
-top-level module under Verilator with coverage at about the CPU time of the
-same module on the simulator (``test_top_review2`` 19.8 CPU-s). The Verilator
-builds of the two tops took 1,611 s and 914 s of wall time under the same
-load.
+``make coverage`` and ``make mutants`` were not run here. In the 44-minute run
+they took 2,659 s and 1,311 s of wall time side by side (README). The per-run
+CPU records that ``make coverage`` writes, from a partial run on a later
+version, give 136, 103, 88, 36 and 21 CPU-s for ``test_top_cover``,
+``test_top_coverage``, ``test_top_regs``, ``test_top_extremes`` and
+``test_top_review2``. For the first three that is about a third more than on
+the simulator (103.0, 78.6 and 66.4 CPU-s above), and ``test_top_review2``
+took 19.8 CPU-s there. The Verilator builds of
+the two tops took 1,611 s and 914 s of wall time under the same load.
 
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~
@@ -986,11 +985,11 @@ Most of the Lintel-ATTN time is spent in the simulator itself, so a cheaper
 testbench cannot cut it by much. The Lintel-AFC monitor wakes at every edge
 and reads seven ports there. We tried keeping those seven ports from their
 value changes instead, together with an APB driver that sleeps over wait
-states until PREADY rises. In the runs below the logs, the figures and the end time of every test
-matched the runs without the trial, and in ``a2_probe_after_reset`` the kept
-values matched a read at every edge that the monitor sampled (about
-51,000). The CPU time moved as follows (one run
-each, side by side):
+states until PREADY rises. In the runs below the logs, the figures and the end
+time of every test matched the runs without the trial, and in
+``a2_probe_after_reset`` the kept values matched a read at every edge that the
+monitor sampled (about 51,000). The CPU time moved as follows (one run each,
+side by side):
 
 .. list-table::
    :header-rows: 1
@@ -1012,34 +1011,35 @@ each, side by side):
      - 17.6
      - 18.5
 
-The trial saves about a sixth of the Lintel-AFC modules' time, some 1 to 2
-CPU-minutes of CI in all, and it is not in the testbench. Under Verilator
-the clock edge and the port changes of one evaluation reach Python in one
-batch, so a port kept from its value change may show the value before or
-after the edge while a read shows the value after it. The AFC runs of
-``make coverage`` were still being brought up on Verilator and were not run
-with the trial, and the gain does not justify that risk.
+The trial saved a sixth of ``test_afc_corners`` and nothing in
+``test_afc_mutants``, so at most some 1 to 2 CPU-minutes of CI in all, and it
+is not in the testbench. Under Verilator the clock edge and the port changes
+of one evaluation reach Python in one batch, so a port kept from its value
+change may show the value before or after the edge while a read shows the
+value after it. The AFC runs of ``make coverage`` were still being brought up
+on Verilator and were not run with the trial, and the gain does not justify
+that risk.
 
 No test was shortened. The longest modules measure figures of the README
 (latency, utilization, accuracy, recovery and abort drain), and a shorter
 stress or error module could not be rerun in full on this machine to show
 that it still reaches what it checks. The order of the ``ci`` and ``test``
 prerequisites is unchanged: the longest Lintel-ATTN modules already start
-first, and the Lintel-AFC modules measured here take 0.3 to 3 CPU-minutes
+first, and the Lintel-AFC modules measured here take 0.1 to 5 CPU-minutes
 each.
 
 Two cores
 ~~~~~~~~~
 
 The README puts CI at about 330 CPU-minutes, measured target by target under
-load. Two cores give at best 165 minutes of wall time for that, past both
-the aim of 110 minutes and CI's limit of 120. This is an estimate from CPU
-time, not a measured two-core run, and none was made. To reach 110 minutes
-on two cores, CI has to come down to at most 220 CPU-minutes, less the time
-lost at the end of the run when one core waits, so about 110 CPU-minutes have
-to go. The targets of the first table that ended add up to 130
-CPU-minutes, and those still running had reached 25 CPU-minutes. The
-largest cost in ``make test`` is the Lintel-ATTN top-level modules on the
-simulator, led by ``test_top`` (still running at 1,494 CPU-s) and the three
-recovery modules (788 to 793 CPU-s each), with ``make coverage`` and ``make
-mutants`` running the same modules again.
+load. Two cores give at best 165 minutes of wall time for that, past both the
+aim of 110 minutes and CI's limit of 120. This is an estimate from CPU time,
+not a measured two-core run, and none was made. To reach 110 minutes on two
+cores, CI has to come down to at most 220 CPU-minutes, less the time lost at
+the end of the run when one core waits, so about 110 CPU-minutes have to go.
+The targets of the first table that ended add up to 130 CPU-minutes, and those
+still running had reached 25 CPU-minutes. The largest cost in ``make test`` is
+the Lintel-ATTN top-level modules on the simulator, led by ``test_top`` (still
+running at 1,494 CPU-s) and the three recovery modules (788 to 793 CPU-s
+each), with ``make coverage`` and ``make mutants`` running the same modules
+again.
