@@ -761,9 +761,7 @@ newer Lintel-ATTN and Lintel-AFC test modules) are not in these figures. The
 machine has eight cores and was shared with other work for the whole
 measurement, at a load average of 9 to 42, so a target often got a tenth of
 a core. The wall seconds below therefore say more about the load than about
-the target, and the CPU seconds are the figure to compare. Runs that had not
-ended when these notes were written are given as the CPU seconds reached so
-far.
+the target, and the CPU seconds are the figure to compare.
 
 .. list-table::
    :header-rows: 1
@@ -774,9 +772,9 @@ far.
      - Wall s
      - Note
    * - ``make test-top-test_top``
-     - over 1,494
+     - 1,615.2
+     - 7,247
      -
-     - not finished
    * - ``make test-top-test_top_recovery_kv_early``
      - 790.6
      - 6,275
@@ -1037,9 +1035,9 @@ aim of 110 minutes and CI's limit of 120. This is an estimate from CPU time,
 not a measured two-core run, and none was made. To reach 110 minutes on two
 cores, CI has to come down to at most 220 CPU-minutes, less the time lost at
 the end of the run when one core waits, so about 110 CPU-minutes have to go.
-The targets of the first table that ended add up to 130 CPU-minutes, and those
-still running had reached 25 CPU-minutes. The largest cost in ``make test`` is
-the Lintel-ATTN top-level modules on the simulator, led by ``test_top`` (still
-running at 1,494 CPU-s) and the three recovery modules (788 to 793 CPU-s
-each), with ``make coverage`` and ``make mutants`` running the same modules
-again.
+The targets of the first table add up to 157 CPU-minutes, without
+``make coverage`` and ``make mutants``, or at least 79 minutes on two cores
+for those targets alone. The largest cost in ``make test`` is
+the Lintel-ATTN top-level modules on the simulator, led by ``test_top``
+(1,615 CPU-s) and the three recovery modules (788 to 793 CPU-s each), with
+``make coverage`` and ``make mutants`` running the same modules again.
