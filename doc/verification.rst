@@ -388,9 +388,12 @@ checker assertion. The cycle watchdog of a testbench fails the test, so it
 is a kill. ``make mutants`` fails on a survivor that is not waived, on a copy
 that does not build, on a line that is gone, on a filter that selects no test,
 on a run that exits non-zero with neither a failed test nor a failed
-assertion, and on a wall-clock time-out (20 minutes for a test or a proof).
-A proof that runs out of time is stopped with every solver it started and
-counts as a time-out.
+assertion, and on a time-out. A test may run 20 minutes of wall time. Each
+process of a proof may use 1,200 CPU seconds, which the kernel enforces, so
+that a proof's outcome does not depend on the load of the machine, and a
+proof still running after an hour of wall time is stopped. A proof that runs
+out of time is stopped with every solver it started and counts as a
+time-out.
 
 The column ``caught`` of the table says what caught each killed row in the
 last full run: ``test``, ``assertion`` or ``test and assertion``. It is empty

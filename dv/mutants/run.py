@@ -15,8 +15,10 @@ holds both designs, and which passes only on PASS. A row dsec:NAME runs the Yosy
 script dv/mutants/NAME.ys in the mutated copy, and once a run on the unmutated
 sources for all rows of that script, each writing design.aig, and has ABC's
 sequential equivalence check (dsec) compare the two; it passes only when ABC
-reports the networks equivalent. A proof
-that runs past its time limit is a time-out, never a pass. A row that is neither
+reports the networks equivalent. Each process of a proof may use 1,200 CPU
+seconds, so that the outcome does not depend on the load of the machine, and a
+proof still running after an hour is stopped. A proof past either limit is a
+time-out, never a pass. A row that is neither
 killed, equivalent nor waived fails the run, unless dv/known_issues.txt lists it as
 mutant.ID with its reason: it is still run, printed as a known issue and counted
 apart.
@@ -45,7 +47,8 @@ TABLE = ROOT / "dv" / "mutants" / "table.csv"
 TABLE_PATH = "dv/mutants/table.csv"
 SKIP_PARTS = {".git", "build"}
 TIME_LIMIT = 1200
-PROOF_TIME_LIMIT = 1200
+PROOF_CPU_LIMIT = 1200  # CPU seconds of each process of a proof
+PROOF_WALL_LIMIT = 3600  # backstop, far above the CPU limit on a loaded machine
 MAX_WAIVED = 2
 PROOFS = ("eqy:", "sby:", "dsec:")
 
@@ -235,25 +238,35 @@ def stop_session(session):
         time.sleep(1)
 
 
+def cpu_limit():
+    """Run in a proof's process before it starts; the kernel stops the process at the limit."""
+    resource.setrlimit(resource.RLIMIT_CPU, (PROOF_CPU_LIMIT, PROOF_CPU_LIMIT + 10))
+
+
+TIMEOUT = f"proof timeout after {PROOF_CPU_LIMIT} CPU-s or {PROOF_WALL_LIMIT} s"
+
+
 def wait_proof(proof, limit):
-    """Waits for a proof started in a session of its own; on a time-out stops the whole session."""
+    """Waits for a proof started in a session of its own; on a time-out stops the whole session.
+
+    A process that the kernel stopped at its CPU limit counts as a time-out as well."""
     try:
         proof.wait(timeout=limit)
-        return True
     except subprocess.TimeoutExpired:
         stop_session(proof.pid)
         proof.wait()
         return False
+    return proof.returncode not in (-signal.SIGXCPU, -signal.SIGKILL)
 
 
 def write_aiger(script, side, log, start):
     """One side to AIGER with the row's Yosys script; None when it is written, else the row's result."""
-    left = PROOF_TIME_LIMIT - (time.monotonic() - start)
+    left = PROOF_WALL_LIMIT - (time.monotonic() - start)
     build = subprocess.Popen(["yosys", "-q", "-l", "yosys.log", "-s", str(script)], cwd=side,
                              stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
-                             env=dict(os.environ, TMPDIR="/tmp"))
+                             preexec_fn=cpu_limit, env=dict(os.environ, TMPDIR="/tmp"))
     if not wait_proof(build, max(left, 1)):
-        return f"proof timeout after {PROOF_TIME_LIMIT} s"
+        return TIMEOUT
     if build.returncode != 0 or not (side / "design.aig").exists():
         return "proof error: no AIGER"
     return None
@@ -294,13 +307,13 @@ def prove_dsec(target, name):
         result = write_aiger(script, target, log, start)
         if result:
             return result
-        left = PROOF_TIME_LIMIT - (time.monotonic() - start)
+        left = PROOF_WALL_LIMIT - (time.monotonic() - start)
         with (target / "abc.log").open("w") as abc_log:
             proof = subprocess.Popen(["yosys-abc", "-c", f"dsec {gold / 'design.aig'} design.aig"],
                                      cwd=target, stdout=abc_log, stderr=subprocess.STDOUT,
-                                     start_new_session=True, env=env)
+                                     start_new_session=True, preexec_fn=cpu_limit, env=env)
             if not wait_proof(proof, max(left, 1)):
-                return f"proof timeout after {PROOF_TIME_LIMIT} s"
+                return TIMEOUT
     output = (target / "abc.log").read_text()
     verdicts = re.findall(r"^Networks are (.*)$", output, re.MULTILINE)
     if proof.returncode == 0 and len(verdicts) == 1 and verdicts[0].startswith("equivalent"):
@@ -330,9 +343,10 @@ def prove(target, row):
     # The proof runs in a session of its own, so a time-out also stops the solvers it started.
     with (target / f"{tool}.log").open("w") as log:
         proof = subprocess.Popen([tool, "-f", "-d", "proof", str(config)], cwd=target,
-                                 stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
-        if not wait_proof(proof, PROOF_TIME_LIMIT):
-            return f"proof timeout after {PROOF_TIME_LIMIT} s"
+                                 stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
+                                 preexec_fn=cpu_limit)
+        if not wait_proof(proof, PROOF_WALL_LIMIT):
+            return TIMEOUT
     verdicts = [word for word in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
                 if (target / "proof" / word).exists()]
     if proof.returncode == 0 and verdicts == ["PASS"]:
