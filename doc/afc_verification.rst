@@ -467,8 +467,9 @@ Sign-off
 --------
 
 The sign-off targets of the AFC run outside CI, as those of Lintel-ATTN do.
-Each ran once on commit 3c09512, whose last change to the AFC RTL is
-683bfd4. The figures are in the README.
+Each first ran on commit 3c09512, and ran again on d2a695b, which sets the
+ID of release 1.0 and is the last change to the AFC RTL. The figures in the
+README come from that second run.
 
 - ``make afc-pnr`` synthesizes the block again with the router's layout
   figures and lays it out whole under the OpenROAD flow scripts, from
@@ -518,5 +519,4 @@ Not done
 --------
 
 Its synthesis, layout and gate-level runs (``make afc-synth``, ``make
-afc-pnr``, ``make afc-gls``) run outside CI. Its coverage figures come from
-runs on a copy of its checkers, not from ``make coverage`` (see Coverage).
+afc-pnr``, ``make afc-gls``) run outside CI.
