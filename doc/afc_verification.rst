@@ -176,7 +176,7 @@ unbounded.
      - P_w after a done equals the sum of those squares over the channel 0
        pairs of the pass.
      - k-induction, depth 15
-     - 15 s (4 s)
+     - 2 s (2 s)
    * - ``afc_io-cover``
      - as ``afc_io-prove``
      - reachability of a followed beat leaving a full FIFO, a u leaving in
@@ -194,7 +194,7 @@ unbounded.
      - as ``afc_pw-sum``, at 4 taps
      - reachability of a done with a non-zero P_w
      - bounded, depth 30
-     - 9 s (3 s)
+     - 2 s (1 s)
 
 The times come from one sequential run of each target on a shared
 eight-core machine under load. The first figure is wall time, and the one in
@@ -221,7 +221,10 @@ What the runs assume:
   the w the lane was given. That the histories return the window of the
   specification is asserted by ``lntl_afc_hist_chk`` in simulation only.
 - ``afc_pw-sum`` cuts the lane's square free and assumes it equal to w^2,
-  which ``afc_pw-square`` proves. The two runs together give P_w as the sum
+  which ``afc_pw-square`` proves. The cut names the flattened wire
+  (``w:u_lane.square_q``). An earlier form of the selection matched nothing,
+  so the sum was first proved with the lane's own squarer in place (15 s),
+  and the times of the two ``afc_pw`` runs above are those with the cut. The two runs together give P_w as the sum
   of w^2.
 - The induction runs also assert helper lemmas (the FIFO counts and pointers
   and the followed beat's slot in ``afc_io``, the stage valids and the

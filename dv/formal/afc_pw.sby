@@ -24,8 +24,8 @@ cover: read_slang -DASSUME_SQUARE -F afc_pw_formal.f --top lntl_afc_pw_formal -G
 prep -top lntl_afc_pw_formal
 flatten
 memory_map
-sum: cutpoint u_lane.square_q
-cover: cutpoint u_lane.square_q
+sum: cutpoint w:u_lane.square_q
+cover: cutpoint w:u_lane.square_q
 setundef -undriven -anyseq
 
 [files]
