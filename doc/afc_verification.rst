@@ -355,19 +355,13 @@ reached by the tests of the test plan above.
 Figures
 ~~~~~~~
 
-The figures below come from the coverage runs of the lane bench,
-``test_afc_corners`` and ``test_afc_cover``, merged by ``make coverage``'s
-report script. They were not measured by ``make coverage`` itself. Run on the
-checkers as they stand, Verilator stops every AFC module with more than one
-reset at the second one, in ``a_clear_once`` of the coefficient and history
-checkers or in ``a_fwd_empty_in_clear`` of the stream checker. The failures
-show that Verilator takes ``disable iff`` from before the clock edge, so a
-check gated by the registered ``running_q`` is still on at the first edge of
-a reset, where the clear flags and ``!rst_ni`` already show the reset. The
-runs below used a copy of the eight AFC checkers in which ``checks_on`` also
-requires ``rst_ni``, and with that change every run passed. The copy was not
-run on the simulator. The model of these runs was built from the AFC RTL of
-that hour, and later changes to the RTL were not measured again.
+The figures below come from ``make coverage`` in a local ``.ci/run`` on a
+clean clone of the release sources, and a second run on two cores gave the
+same figures. The AFC checkers gate their checks with reset as well as with
+the registered ``running_q``, because Verilator takes ``disable iff`` from
+before the clock edge. Without that, ``a_clear_once`` and
+``a_fwd_empty_in_clear`` fired at the first edge of a second reset under
+Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -393,7 +387,7 @@ that hour, and later changes to the RTL were not measured again.
      -
    * - ``lntl_afc_lane.sv``
      - 97.2% (140 of 144)
-     - 95.6% (172 of 180)
+     - 94.7% (71 of 75)
      -
    * - ``lntl_afc_mon.sv``
      - 100%
@@ -401,7 +395,7 @@ that hour, and later changes to the RTL were not measured again.
      -
    * - whole block
      - 99.5% (742 of 746)
-     - 98.2% (479 of 488)
+     - 98.6% (345 of 350)
      - 27 of 27 cover points
 
 ``lntl_afc.sv`` holds only instances and has no point to count. Verilator

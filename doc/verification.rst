@@ -458,17 +458,16 @@ At most two survivors may be waived, each with its reason in
 Mutant results
 ~~~~~~~~~~~~~~
 
-The last full ``make mutants`` run (``MUTANT_JOBS=3``) used the test column,
-runner and tests of this version on the sources from just before the softmax
-was split into its units. It ran on eight cores shared with other work, at a
-load average of about 40. It took 3,551 s of wall time, 10,590 s of runs and
-3,700 s of CPU, and reported 87 rows passed, no known issue and one failure.
-The failure is row 5, whose ``dsec`` proof reached the 20-minute limit under
-that load (it took 417 s on an idle machine). The same run with the earlier
-test column, in which eleven rows named several tests or a whole bench, took
-3,946 s of wall time, 11,681 s of runs and 3,863 s of CPU, with the same
-failure. The proofs take most of the time, and a proof stopped at its limit
-is counted in the CPU time only in part. The Lintel-ATTN rows ended as below.
+The last full ``make mutants`` run, inside a local ``.ci/run`` on a clean
+clone of the final sources pinned to six cores, reported 87 rows passed, no
+known issue and no failure in 1,371 s of wall time, 4,061 s of runs and
+3,498 CPU-seconds. Row 5's ``dsec`` proof took 701 s there. Earlier runs under
+a load average of about 40, and one in a run pinned to two cores, stopped that
+proof at the former 20-minute wall-clock limit, which is why a proof is now
+limited by CPU time. The same runner with the earlier test column, in which
+eleven rows named several tests or a whole bench, took 3,863 CPU-seconds
+under load against 3,700 with the present one. The proofs take most of the
+time. The Lintel-ATTN rows ended as below.
 
 .. list-table::
    :header-rows: 1
@@ -495,11 +494,8 @@ is counted in the CPU time only in part. The Lintel-ATTN rows ended as below.
      - 1
      - 51
    * - proved equivalent by ABC's ``dsec``
-     - 2
-     - 53, 58 (softmax)
-   * - proof time-out
-     - 1
-     - 5 (softmax)
+     - 3
+     - 5, 53, 58 (softmax)
    * - waived
      - 1
      - 56
@@ -523,7 +519,7 @@ pipelined softmax eqy did not finish within the proof limit, so they moved to
 ``dsec``. As a check of the method, a fault planted in a copy of the MAC's
 final add (the carry into the high half removed) was reported not equivalent
 in 132 s. The same fault in the softmax, and mutant 7, which a test kills,
-reached the 20-minute limit with no verdict, so ``dsec`` does not find every
+reached the then 20-minute wall-clock limit with no verdict, so ``dsec`` does not find every
 difference in the softmax in time. Only its "equivalent" verdict passes a row.
 
 Mutant 28 moves the watchdog expiry one cycle later. Its first test,
@@ -1044,3 +1040,14 @@ for those targets alone. The largest cost in ``make test`` is
 the Lintel-ATTN top-level modules on the simulator, led by ``test_top``
 (1,615 CPU-s) and the three recovery modules (788 to 793 CPU-s each), with
 ``make coverage`` and ``make mutants`` running the same modules again.
+
+After these measurements ``make coverage`` was cut to the measured cheapest
+set and each mutant row to one test, and two local ``.ci/run`` runs were made
+on clean clones. One, pinned to two cores, ran ``make mutants`` (2,390 s of
+wall time, 3,575 CPU-seconds) and ``make coverage`` (2,704 s) side by side.
+Row 5's proof reached the wall-clock limit of that time, so ``make mutants``
+failed and make started no further target, and the run gives no total. The
+runner now limits a proof by CPU time. The other, on the release sources
+pinned to six cores, passed in 2,473 s, with ``make mutants`` at 1,371 s
+(3,498 CPU-seconds) and ``make coverage`` at 1,853 s. Two cores remain out of
+reach by the CPU time of ``make test`` alone.
