@@ -829,7 +829,7 @@ the target, and the CPU seconds are the figure to compare.
    * - ``make test-top-test_top_mutants``
      - 82.6
      - 697
-     -
+     - split later into test_top_deadline_boundary and test_top_extremes
    * - ``make test-top-test_top_review2``
      - 19.8
      - 260
