@@ -80,7 +80,9 @@ settings of the tick are the active settings after the tick's apply point
    in 40 bits.
 #. y[n] is written into the frame buffer at position n mod 32, and y[n] and
    x_f[n] into the delay store. y_d[n] = y[n-D] and x_d[n] = x_f[n-D] are
-   read from it.
+   read from it. The delay store is addressed by its own count of transfers,
+   so n-D means the D-th transfer before, whatever TICK_COUNT writes
+   happened in between.
 #. The resampler forms v[n] from the jitter buffer at the read position
    rho[n] = I + f (see the time base). With p the upper 6 bits of f and r_j
    the remote sample in slot (I - 3 + j) mod 256, v[n] = sat16(rnd(sum over
@@ -144,7 +146,8 @@ Time base
 
 - TICK_COUNT holds the index of the next tick. It counts up by one at every
   microphone transfer, modulo 2^24. The host may write it while LINK_EN is
-  clear.
+  clear. A write that completes in the cycle of a transfer gives that tick
+  the old value, and the written value becomes the next index.
 - c counts the cycles since the last microphone transfer: it is 0 in the
   cycle of a transfer and counts up by one each cycle after, saturating at
   65,535. It starts saturated after reset.
@@ -283,12 +286,13 @@ Otherwise, in order:
    where t_int is bits 31:8 of t, theta_int bits 47:24 of theta and
    LATENCY_int = LATENCY >> 8. The packet is a restart candidate when SEQ
    differs from k_exp mod 2^16 by more than 8 (serial on 16 bits). At any
-   time, a packet with FRESH set is a candidate when a packet with FRESH
-   clear was accepted since the last reset, LINK_EN rise or LOST. A
-   candidate is dropped. If a candidate is held and this one is newer than
-   it by 1 to 8, the restart is confirmed and the state becomes LOST.
-   Otherwise the candidate is held. An accepted packet forgets a held
-   candidate.
+   time, a packet with FRESH set is a candidate when it is newer than the
+   last accepted packet and a packet with FRESH clear was accepted since the
+   last reset, LINK_EN rise or LOST. A fresh packet that is not newer was
+   merely overtaken, so it is not a candidate. A candidate is dropped and
+   makes the link suspect. A second candidate while suspect confirms the
+   restart: it is dropped too, and the state becomes LOST. Every accepted
+   packet clears suspect.
 #. The packet is accepted: RX_PACKETS counts, the silence count is cleared,
    and the PEER register takes its epochs. A D that differs from the local D
    sets IRQ_STATUS.D_MISMATCH.
@@ -297,11 +301,18 @@ Otherwise, in order:
    in order. d = 1 is in order. d > 1 is a gap, and RX_LOST_FRAMES counts
    d - 1. d = 0 is a duplicate. For d < 0 the packet's slots decide (below):
    late when its first slot is below W[n] or the state is not SNAPPED,
-   duplicate when all 32 slots are valid, reordered otherwise. L takes SEQ when d > 0 or for the first
-   packet.
-#. The measurement and the loop, when the packet is newer than every packet
-   before it, then its RX table entry.
-#. The agreement fields (see the agreement rules).
+   duplicate when all 32 slots are valid, reordered otherwise. L takes SEQ
+   when d > 0 or for the first packet. A packet is newer than every packet
+   accepted before it exactly when L takes its SEQ. LINK_TIMEOUT is at most
+   255 frames, far below half the sequence space, so a fade ends in LOST,
+   which clears L, before the serial comparison could fail.
+#. The measurement and the loop, then the RX table entry, for a packet that
+   is newer than every packet before it. The measurement's lookup of
+   ECHO_SEQ in the TX table also tells the agreement whether the packet
+   echoes a packet sent since this side's reset.
+#. The agreement fields of a packet that is newer than every packet before
+   it (see the agreement rules). Older packets are never used for
+   agreement, so a side never takes an older view of its peer.
 #. The payload commit (see the jitter buffer), unless the state is not
    SNAPPED or this packet, or an earlier one in the same pass, made the
    snap.
@@ -341,48 +352,136 @@ Settings agreement
 ------------------
 
 The synchronized settings are one word: MODE, ADAPT, MU_SHIFT, LEAK_SHIFT and
-ETA. Each side holds an active (epoch, settings) and at most one pending
-(epoch, settings, apply frame T, owner). An epoch is 16 bits: a 15-bit
-counter in bits 15:1 and the owner's side in bit 0 (left = 1). Epochs are
-compared by serial comparison on 16 bits, so two proposals never share an
-epoch and the left one wins a tie of counters.
+ETA. The rules below were model-checked in Murphi before the RTL of the
+agreement, RX and jitter-buffer units was written (see the models at the
+end). Each side holds:
 
-- A PROPOSE issues the epoch whose counter is one above the highest counter
-  seen (the side's own active and pending and every epoch in accepted
-  packets), with the side's own bit, and T = (TICK_COUNT >> 5) + LEAD on 16
-  bits. T is counted in the owner's frames.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - State
+     - Contents
+     - After reset
+   * - active
+     - epoch and settings word
+     - epoch 0, reset settings
+   * - pending
+     - valid, epoch, settings word, apply frame T (in the owner's frames)
+     - invalid
+   * - FRESH
+     - the active is still the reset value
+     - set
+   * - confirmed
+     - an accepted peer packet echoed a packet this side sent since its
+       reset
+     - clear
+   * - held PROPOSE
+     - valid and settings word of a PROPOSE waiting for confirmation, and
+       the frame starts it has waited
+     - invalid
+   * - peer counter
+     - counter of the newest epoch in the last accepted non-fresh peer
+       packet
+     - 0
+
+An epoch is 16 bits: a 15-bit counter in bits 15:1 and the owner's side in
+bit 0 (left = 1). Epoch a is newer than b when d = (a - b) mod 2^16 lies in
+1 to 2^15 - 1, or when d = 2^15 and bit 15 of a is set, so the order is total
+for distinct epochs. A peer epoch is newer than everything a side holds when
+it is newer than the active and, with a pending held, newer than the
+pending. The counters of two proposals that cross are equal, and the left one
+wins by its side bit.
+
+Proposals
+~~~~~~~~~
+
 - A PROPOSE is refused (PSLVERR, no effect) while the side holds a pending
-  or a held PROPOSE.
-- While the side is FRESH and LINK_EN is set, a PROPOSE is held
-  (STATUS.PROPOSE_HELD) until a peer packet has been accepted or LINK_TIMEOUT
-  frame starts have passed, and is issued then, in step 5 of that pass.
+  or a held PROPOSE, or while the counter of its active is 2^13 or more
+  ahead of the peer counter. The last rule keeps every pair of live epochs
+  closer than half the space, where the order is transitive.
+- Otherwise, with LINK_EN set and the side not confirmed, the PROPOSE
+  completes and is held (STATUS.PROPOSE_HELD). Otherwise it is issued at
+  once.
+- Issuing takes the counter of the active plus one (modulo 2^15), the
+  side's own bit, and T = (TICK_COUNT >> 5) + LEAD on 16 bits. Every newer
+  epoch that the side has seen was adopted, so the active is the newest it
+  knows.
+- A held PROPOSE is issued when the first confirming peer packet has been
+  accepted, after that packet's agreement fields were taken. If the packet
+  left a pending, the held PROPOSE is dropped and IRQ_STATUS.PROPOSAL_LOST
+  is set. After LINK_TIMEOUT frame starts without confirmation, the held
+  PROPOSE is issued in step 5 of that pass.
+
+Confirmation needs an echo, not just any peer packet. A packet that the peer
+sent before this side's reset can still be in flight, and the peer may have
+adopted an epoch of this side's previous life after sending it. Only a packet
+that echoes one of this side's packets since its reset was sent after the
+peer heard the new life. The TX table is cleared at reset, so an echo that
+matches a valid entry of the table confirms.
+
+Adopting a peer packet
+~~~~~~~~~~~~~~~~~~~~~~
+
+The fields of a packet that is newer than every packet before it are taken
+in this order:
+
+#. From a non-fresh packet, a fresh side takes the peer active as it stands,
+   whatever its epoch, and clears FRESH. A pending it holds that is not
+   newer than the new active is dropped.
+#. The peer active, from a non-fresh packet only:
+
+   - The same epoch as the active with other settings: the side that does
+     not own the epoch takes the owner's settings at once and counts
+     EPOCH_CONFLICTS. The owner keeps its own.
+   - Newer than everything held: it becomes the active at once and counts in
+     LATE_APPLIES. A held pending is dropped.
+   - The same epoch as the held pending: the pending applies at its own
+     point. With other settings, the side that does not own the epoch takes
+     the owner's settings into the pending.
+
+#. The peer pending, from any such packet:
+
+   - Newer than everything held, with no pending held: it is held, with the
+     peer as owner.
+   - Newer than everything held, with the counter of the held pending (a
+     crossing): it replaces the held pending. If the replaced pending was
+     the side's own, IRQ_STATUS.PROPOSAL_LOST is set.
+   - Newer than everything held, with another counter: the held pending is
+     applied at once (counted in LATE_APPLIES), and the peer pending is
+     held.
+   - The same epoch as the held pending with other settings: the side that
+     does not own the epoch takes the owner's settings.
+
+#. The peer counter is taken from a non-fresh packet. A packet that confirms
+   the side sets confirmed and releases a held PROPOSE (above).
+
+A fresh packet's active is never taken, because it is only the reset value.
+Its pending is taken by the rules above.
+
+Applying
+~~~~~~~~
+
 - The owner applies its pending at the first tick whose delayed frame
-  ((n - D) >> 5, low 16 bits) is T or later. The other side applies it at
-  the first tick whose read position's frame (I >> 5, low 16 bits) is T or
-  later, and at once when it is not LOCKED.
-- After reset a side is FRESH with epoch 0 and the reset settings. FRESH
-  clears when a peer packet is accepted or a held PROPOSE is issued after
-  its wait.
+  ((n - D) >> 5, low 16 bits) is T or later, where "T or later" means
+  (frame - T) mod 2^16 < 2^15. A pending taken late is therefore applied at
+  once.
+- The other side applies it at the first tick whose read position's frame
+  (I >> 5, low 16 bits) is T or later, and at the apply point of the same
+  pass when its link is not LOCKED.
+- Every apply clears FRESH, sets IRQ_STATUS.APPLIED and starts a crossfade
+  when it changes the effective mode.
+- LEAD must let the losing side of a crossing hear the winner before its
+  own T. The two proposals can be one trip apart, so LEAD x 32 + D must
+  cover twice (32 + the largest one-way latency + jitter) ticks. At 4 ms and
+  D = 128 that is LEAD >= 2 frames. The reset value is 8.
 
-On an accepted packet, in this order:
-
-#. A FRESH side adopts the peer's active at once, unless the peer is FRESH
-   too.
-#. Equal epochs with different settings: when the peer's active (or pending)
-   epoch equals the side's own active (or pending) epoch with other
-   settings, and the epoch's owner is the peer, the side takes the peer's
-   settings at once and counts EPOCH_CONFLICTS.
-#. A peer pending newer than everything the side holds: with no own pending
-   it is held with the peer as owner. With an own pending of the same
-   counter (crossing proposals) the newer epoch wins, which is the left one,
-   and the losing host sees PROPOSAL_LOST. With an own pending of a lower
-   counter, the held pending is applied at once and the peer's is then held.
-#. A peer active newer than everything the side holds is applied at once and
-   counted in LATE_APPLIES, unless the side holds a pending of that epoch,
-   which then waits for its apply point.
-
-No side adopts the active of a FRESH side. Every apply sets
-IRQ_STATUS.APPLIED and starts a crossfade when it changes the effective mode.
+Within a pass the packets come first, in arrival order, then the release of
+a held PROPOSE, then the apply point. A PROPOSE write waits for the end of a
+pass, so it sees the state that the pass left. The hardware updates its
+registers once per cycle, and where an apply, an adoption and a PROPOSE meet
+the result equals this order: the apply, then the adoption against what the
+apply left, then the PROPOSE, which is refused if a pending is then held.
 
 Modes and crossfade
 -------------------
@@ -402,7 +501,9 @@ TX packets
 ----------
 
 - The packet of frame k is queued at the end of the pass of tick 32k + 31
-  while LINK_EN is set. Its payload is the frame buffer, and with
+  when LINK_EN was set at its transfer. A packet queued before LINK_EN is
+  cleared is still sent, but no TX timestamp is recorded while LINK_EN is
+  clear. Its payload is the frame buffer, and with
   CTRL.REDUNDANT (sampled at that tick) its redundant copy is the frame
   buffer of the frame before, whether that frame was sent or not.
 - The TX side holds one packet in progress and one waiting. A packet is in

@@ -386,3 +386,100 @@ against 256, e two cycles after the transfer, the 40-bit filter sum, P_w below
 2^36, Q2.30 updates near 2^-17.7 with no stall, and white-noise convergence
 crossing -15 dB at 8 to 9 s. The 4-cycle latency of u holds only because w[n]
 uses the envelope through g[n-1], which the plan states.
+
+Lintel-BF
+---------
+
+The plan of the binaural beamformer was reviewed in one round, before its
+design work, by a reviewer who had not written it and who read only the
+requirements and the plan. The reviewer worked startup, streaming, proposals,
+losses, resets and wraps through the plan, and recomputed its budgets with
+short simulations of the synchronization loop and of the two-ear scene. The
+plan was fixed as below before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - B1
+     - An epoch could be issued twice. The right side proposes S1 at epoch 2
+       and both ears apply it. The right aid resets, and its boot firmware
+       proposes S2 before any packet from the left arrives. One above the
+       highest counter seen gives epoch 2 again, each side sees the other's
+       epoch 2 as not newer, and the ears rest on S1 and S2 for good, both
+       at epoch 2.
+     - high
+     - While a side is fresh and the link is enabled, a PROPOSE is held until
+       a peer packet is accepted or LINK_TIMEOUT frames pass. Equal epochs
+       with different settings make the side that does not own the epoch
+       take the owner's settings, counted in EPOCH_CONFLICTS.
+     - ``make model`` (messages model, reset followed at once by a
+       PROPOSE); ``test_bf_review.b1_propose_after_peer_reset`` (both orders
+       of arrival)
+   * - B2
+     - Blanking b over a lost packet missed the loss target. The near ear's
+       filter converges to a first tap near 1.0, so when 39 ticks get b = 0
+       the cancelled noise returns at once, 13 to 20 dB above the residual,
+       and the other taps see zeros for 64 more ticks. A float64 NLMS with
+       shadow filtering lost 1.6 to 2.6 dB over the next 4,096 ticks against
+       a 1 dB target.
+     - high
+     - Optional redundancy (CTRL.REDUNDANT): each packet also carries the
+       previous frame, and D must cover two frames. The target is now an
+       unchanged output through one lost packet with redundancy on, and
+       the loss without redundancy is reported.
+     - ``make bf-accuracy`` (loss with and without redundancy);
+       ``test_bf_review.b2_loss_with_redundancy``
+   * - B3
+     - Replacing a pending near its apply frame split the ears with no loss.
+       The left proposes P1 for frame 1008 and the right adopts it. The
+       left host proposes P2 in frame 1011, which replaced P1 on the left
+       only. The right applied P1 at tick 32,384, the left never did, and
+       the ears differed for 11 frames.
+     - medium
+     - One proposal in flight: PROPOSE is refused while any pending is held.
+       Only a crossing proposal with the same counter replaces a pending, by
+       the side bit, and a higher counter first applies the held one.
+     - ``make model`` (messages model); ``test_bf_review.b3_propose_refused``
+       and ``b3_crossing_proposals``
+   * - B4
+     - A fade of 9 or more frames was taken for a restart of the other side.
+       Packets 1000 to 1009 are lost, 1010 is judged a jump and 1011
+       confirms it, so the state goes LOST, the jitter buffer is cleared and
+       theta is set from one noisy measurement, which costs about 96 frames
+       of local output. A LINK_TIMEOUT above 9 frames had no effect.
+     - medium
+     - A packet is judged against the frame that theta and the latency
+       predict for its arrival. Only a packet more than 8 frames from it, or
+       a FRESH flag after packets without it, is a restart candidate.
+     - ``test_bf_review.b4_fade_and_restart`` (20-frame fade while locked,
+       then a real restart of the other side)
+   * - B5
+     - A duplicate overwrote its original's RX timestamp. A duplicate of
+       packet 2000 arriving 16 ticks later made the next forward sample 16
+       ticks too large and theta_meas 8 ticks off. One duplicate gave a 0.39
+       tick peak error with gains that meet the target, and two or three in
+       a row 0.61 to 0.98 tick, past the 0.5 tick target.
+     - medium
+     - An RX time is recorded only for a packet newer than every packet
+       before it, and a matching entry is never overwritten. While locked, a
+       measurement beyond UNLOCK_TOL is an outlier, counted and not fed to
+       the loop.
+     - ``test_bf_review.b5_duplicates_and_retries``
+
+The review also found that a pass needs two products per adaptive tap, so
+the lane has two multipliers as in Lintel-AFC (about 110 cycles against
+256), and that the far ear, which starts with the noise 6 dB down, has a
+least-squares optimum of 10.2 dB without an equalizer, so its target is 6 dB
+and the near ear's 10 dB. The budgets that held on recomputation were a
+jitter buffer span of D minus the latency plus 4 slots (251 of 256 at D =
+255 and 0.5 ms), the fixed-beam sum in 37 of its 40 bits and P_b in 37 of
+38, a TICK_RECIP of 504 within 0.07% at 33,312 cycles a tick, and the
+synchronization target with the default gains (0.087 to 0.094 tick RMS and
+0.31 to 0.39 tick peak, lock within 256 frames at +-250 ppm and 4 ms),
+narrowly missed with KP 4 and KI 13 (0.106 tick RMS).
