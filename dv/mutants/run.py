@@ -22,12 +22,18 @@ time-out, never a pass. A row that is neither
 killed, equivalent nor waived fails the run, unless dv/known_issues.txt lists it as
 mutant.ID with its reason: it is still run, printed as a known issue and counted
 apart.
-Usage: run.py [--units PREFIX,...] [--ids N,...] [--proofs] [--baseline] [--jobs N] [--build DIR]
-              [--table CSV]
+
+A proof that passed is recorded in dv/mutants/proofs.txt with one SHA-256 over its
+script and the files the script reads, unmutated and mutated. A later run reuses the
+proof only when that hash is the same, and reruns it when the record is missing or
+the hash differs; --rerun-proofs reruns every proof.
+Usage: run.py [--units PREFIX,...] [--ids N,...] [--proofs] [--rerun-proofs] [--baseline] [--jobs N]
+              [--build DIR] [--table CSV]
 """
 
 import argparse
 import csv
+import hashlib
 import io
 import os
 import re
@@ -51,6 +57,9 @@ PROOF_CPU_LIMIT = 1200  # CPU seconds of each process of a proof
 PROOF_WALL_LIMIT = 3600  # backstop, far above the CPU limit on a loaded machine
 MAX_WAIVED = 2
 PROOFS = ("eqy:", "sby:", "dsec:")
+PROOF_RECORD = ROOT / "dv" / "mutants" / "proofs.txt"
+RECORD_HEADER = ("# Written by dv/mutants/run.py: the equivalence proofs of table.csv that passed, as row,\n"
+                 "# SHA-256 of the proof script and the files it reads (unmutated and mutated), result.\n")
 
 
 def copy_tree(target):
@@ -354,16 +363,91 @@ def prove(target, row):
     return f"proof {'/'.join(verdicts) or 'error'}"
 
 
-def run_one(row, build, commit, baseline=False):
+# PROOF REUSE
+RECORD_LOCK = threading.Lock()
+SOURCE = re.compile(r"(?<![\w/.])(?:gold/|gate/)?((?:rtl|dv)/[\w./-]+\.(?:sv|svh|v|f))\b")
+
+
+def read_paths(config):
+    """The project files a proof script names, with file lists expanded, in order."""
+    paths = []
+
+    def add(path):
+        if path in paths:
+            return
+        paths.append(path)
+        if path.endswith(".f") and (ROOT / path).exists():
+            folder = Path(path).parent
+            for line in (ROOT / path).read_text().splitlines():
+                line = line.split("//")[0].strip()
+                if line and not line.startswith(("+", "-")):
+                    add(str(folder / line))
+
+    for match in SOURCE.finditer(config.read_text()):
+        add(match[1])
+    return paths
+
+
+def proof_hash(target, row):
+    """SHA-256 over the script and both copies of every file it reads, or None if one is missing."""
+    tool, _, name = row["test"].partition(":")
+    config = ROOT / "dv" / "mutants" / f"{name}.{'ys' if tool == 'dsec' else tool}"
+    if not config.exists():
+        return None
+    paths = read_paths(config)
+    if not paths:
+        return None
+    digest = hashlib.sha256()
+    digest.update(f"{row['test']}\n".encode())
+    digest.update(config.read_bytes())
+    for path in paths:
+        for side in (ROOT, target):
+            if not (side / path).is_file():
+                return None
+            digest.update(f"\n{path}\n".encode())
+            digest.update((side / path).read_bytes())
+    return digest.hexdigest()
+
+
+def proof_records():
+    records = {}
+    if PROOF_RECORD.exists():
+        for line in PROOF_RECORD.read_text().splitlines():
+            fields = line.split()
+            if len(fields) == 3 and not line.startswith("#"):
+                records[fields[0]] = (fields[1], fields[2])
+    return records
+
+
+def record_proof(row_id, digest):
+    with RECORD_LOCK:
+        records = proof_records()
+        records[row_id] = (digest, "equivalent")
+        order = sorted(records, key=int)
+        PROOF_RECORD.write_text(RECORD_HEADER + "".join(f"{i} {records[i][0]} {records[i][1]}\n" for i in order))
+
+
+def run_one(row, build, commit, baseline=False, rerun=False):
     target = build / f"{'b' if baseline else 'm'}{row['id']}"
     copy_tree(target)
     start = time.monotonic()
     number = int(row["line"]) if baseline else apply(target, row, commit)
     caught = ""
+    reuse = ""
     if number is None:
         result = "line gone"
     elif row["test"].startswith(PROOFS):
-        result = prove(target, row)
+        digest = proof_hash(target, row)
+        recorded = proof_records().get(row["id"])
+        if digest and recorded == (digest, "equivalent") and not rerun:
+            result, reuse = "equivalent", "reused"
+        else:
+            why = ("asked" if rerun else "no record" if recorded is None
+                   else "hash changed" if digest else "no hash")
+            result = prove(target, row)
+            reuse = f"rerun, {why}"
+            if result == "equivalent" and digest:
+                record_proof(row["id"], digest)
     else:
         make_target, _, test_filter = row["test"].partition(":")
         env = dict(os.environ)
@@ -379,10 +463,10 @@ def run_one(row, build, commit, baseline=False):
             except subprocess.TimeoutExpired:
                 result = "timeout"
     seconds = time.monotonic() - start
-    how = f" by {caught}" if caught else ""
+    how = f" by {caught}" if caught else f" (proof {reuse})" if reuse else ""
     print(f"mutant {row['id']} {row['file']}:{number or row['line']} {row['test']}: {result}{how} "
           f"({seconds:.0f} s)", flush=True)
-    return result, caught, seconds
+    return result, caught, seconds, reuse
 
 
 def main():
@@ -390,6 +474,8 @@ def main():
     parser.add_argument("--units", default="")
     parser.add_argument("--ids", default="")
     parser.add_argument("--proofs", action="store_true", help="only the rows proved by eqy, sby or dsec")
+    parser.add_argument("--rerun-proofs", action="store_true",
+                        help="run every proof even where its record matches")
     parser.add_argument("--baseline", action="store_true",
                         help="run the selected rows' tests on unmutated copies; every one must pass")
     parser.add_argument("--jobs", type=int, default=2)
@@ -424,15 +510,16 @@ def main():
     if args.baseline:
         rows = [r for r in rows if not r["test"].startswith(PROOFS)]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, build, commits.get(row["id"]), args.baseline), rows))
+        results = list(pool.map(lambda row: run_one(row, build, commits.get(row["id"]), args.baseline,
+                                                          args.rerun_proofs), rows))
     if args.baseline:
-        bad = [row["id"] for row, (result, _, _) in zip(rows, results) if result != "survived"]
+        bad = [row["id"] for row, (result, _, _, _) in zip(rows, results) if result != "survived"]
         print(f"baseline: {len(rows) - len(bad)} unmutated runs passed" + (f", failed: {bad}" if bad else ""))
         return 1 if bad else 0
     known = known_issues()
     failures = 0
     listed = 0
-    for row, (result, caught, _) in zip(rows, results):
+    for row, (result, caught, _, _) in zip(rows, results):
         if result == "killed" and caught != row.get("caught", caught):
             print(f"mutant {row['id']} caught by {caught}, the table says {row['caught'] or 'nothing'}")
         if result in ("killed", "equivalent"):
@@ -446,9 +533,13 @@ def main():
             continue
         print(f"FAIL: mutant {row['id']} {result}")
         failures += 1
-    by_assertion = sum(1 for result, caught, _ in results if result == "killed" and "assertion" in caught)
-    alone = sum(1 for result, caught, _ in results if result == "killed" and caught == "assertion")
-    busy = sum(seconds for _, _, seconds in results)
+    by_assertion = sum(1 for result, caught, _, _ in results if result == "killed" and "assertion" in caught)
+    alone = sum(1 for result, caught, _, _ in results if result == "killed" and caught == "assertion")
+    busy = sum(seconds for _, _, seconds, _ in results)
+    reused = [row["id"] for row, (_, _, _, reuse) in zip(rows, results) if reuse == "reused"]
+    rerun = [row["id"] for row, (_, _, _, reuse) in zip(rows, results) if reuse.startswith("rerun")]
+    if reused or rerun:
+        print(f"proofs reused: {', '.join(reused) or 'none'}; proofs rerun: {', '.join(rerun) or 'none'}")
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"{by_assertion} kills with a failed assertion, {alone} of them by the assertion alone")
     print(f"{len(rows) - failures - listed} passed, {listed} known issues, {failures} failed, "
