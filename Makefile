@@ -29,8 +29,34 @@ COVERAGE_RUN := $(ROOT)/dv/coverage/run_verilator.sh
         coverage-runs test test-model accuracy test-units test-top $(addprefix test-unit-,$(UNIT_BENCHES)) \
         $(addprefix test-top-,$(TOP_MODULES)) clean
 
+# TIERS
+# make ci runs on every landing. make regress runs make ci and then the cases of dv/regress_only.txt,
+# which make ci leaves out. A block adds its per-landing tests to CI_TESTS and its regress-only
+# targets to REGRESS_TESTS, and lists its regress-only cases in dv/regress_only.txt.
+# Each target of CI_PARTS runs in a make of its own, so that its CPU seconds and those of every target
+# below it are written to $(CPU_FILE).
+CPU_FILE = $(BUILD)/cpu-seconds.txt
+CPU_LOG = mkdir -p $(BUILD) && /usr/bin/time -a -o $(CPU_FILE) -f "$@ %e s wall %U s user %S s system"
+TIER := python3 $(ROOT)/dv/tiers.py run
+REGRESS_ONLY := $(shell sed -n 's/^\(test_[A-Za-z0-9_]*\)\..*/\1/p' $(ROOT)/dv/regress_only.txt | sort -u)
+CI_PARTS := mutants coverage test formal elab lint tiers-check
+
+.PHONY: regress tiers-check $(addprefix ci-,$(CI_PARTS))
+
 # The longest targets first, so that make -j starts them before the short ones.
-ci: mutants coverage test formal elab lint
+ci: $(addprefix ci-,$(CI_PARTS))
+
+$(addprefix ci-,$(CI_PARTS)): ci-%:
+	$(CPU_LOG) $(MAKE) --no-print-directory $*
+
+# The lists are complete only once the whole Makefile is read, hence the second expansion.
+.SECONDEXPANSION:
+test: $$(CI_TESTS)
+regress: ci $$(REGRESS_TESTS)
+
+# no regress-only case is run by a mutant row or named by the design review, and every module keeps one
+tiers-check:
+	python3 dv/tiers.py check
 
 # LINT
 lint: lint-verilator lint-slang lint-afc-verilator lint-afc-slang
@@ -113,7 +139,17 @@ TOP_LONGEST := test_top test_top_recovery_kv_early test_top_recovery_kv_late tes
                test_top_stress test_top_errors test_top_recovery_deadline test_top_accuracy test_top_review \
                test_top_abort
 
-test: $(addprefix test-top-,$(TOP_LONGEST)) test-unit-kvpage test-top test-units test-model accuracy test-afc
+ATTN_TESTS := $(addprefix test-top-,$(TOP_LONGEST)) test-unit-kvpage test-top test-units test-model accuracy
+ATTN_REGRESS := $(addprefix regress-top-,$(filter $(TOP_LONGEST),$(REGRESS_ONLY))) \
+                $(addprefix regress-top-,$(filter $(TOP_MODULES),$(REGRESS_ONLY))) \
+                $(addprefix regress-unit-,$(filter $(UNIT_BENCHES),$(REGRESS_ONLY:test_%=%)))
+CI_TESTS += $(ATTN_TESTS)
+REGRESS_TESTS += $(ATTN_REGRESS)
+
+.PHONY: regress-attn $(ATTN_REGRESS)
+
+# the regress-only cases of one block, before a change to its RTL lands
+regress-attn: $(ATTN_REGRESS)
 
 test-model:
 	$(PYTEST) dv/model/tests
@@ -125,15 +161,33 @@ accuracy:
 test-units: $(addprefix test-unit-,$(UNIT_BENCHES))
 
 $(addprefix test-unit-,$(UNIT_BENCHES)): test-unit-%:
-	$(SIM_COCOTB) $(BUILD)/unit-$* tb_$* test_$* $(ROOT)/dv/units/$* dv/units/$*/tb_$*.f
+	$(CPU_LOG) $(TIER) ci test_$* $(SIM_COCOTB) $(BUILD)/unit-$* tb_$* test_$* $(ROOT)/dv/units/$* \
+	  dv/units/$*/tb_$*.f
+
+$(addprefix regress-unit-,$(UNIT_BENCHES)): regress-unit-%:
+	$(CPU_LOG) $(TIER) regress test_$* $(SIM_COCOTB) $(BUILD)/regress-unit-$* tb_$* test_$* \
+	  $(ROOT)/dv/units/$* dv/units/$*/tb_$*.f
 
 test-top: $(addprefix test-top-,$(TOP_MODULES))
 
 $(addprefix test-top-,$(TOP_MODULES)): test-top-%:
-	$(SIM_COCOTB) $(BUILD)/top-$* $(SIM_TOP_BENCH) $* $(ROOT)/dv/top dv/top/top.f
+	$(CPU_LOG) $(TIER) ci $* $(SIM_COCOTB) $(BUILD)/top-$* $(SIM_TOP_BENCH) $* $(ROOT)/dv/top dv/top/top.f
+
+$(addprefix regress-top-,$(TOP_MODULES)): regress-top-%:
+	$(CPU_LOG) $(TIER) regress $* $(SIM_COCOTB) $(BUILD)/regress-top-$* $(SIM_TOP_BENCH) $* $(ROOT)/dv/top \
+	  dv/top/top.f
 
 # AFC TESTS
+AFC_REGRESS := $(addprefix regress-afc-top-,$(filter $(AFC_TOP_MODULES),$(REGRESS_ONLY))) \
+               $(addprefix regress-afc-unit-,$(filter $(AFC_UNIT_BENCHES),$(REGRESS_ONLY:test_afc_%=%)))
+CI_TESTS += test-afc
+REGRESS_TESTS += $(AFC_REGRESS)
+
+.PHONY: regress-afc $(AFC_REGRESS)
+
 test-afc: afc-accuracy test-afc-units test-afc-top
+
+regress-afc: $(AFC_REGRESS)
 
 # model-level misalignment, convergence and bias contrast of the open-loop sets
 afc-accuracy:
@@ -142,13 +196,22 @@ afc-accuracy:
 test-afc-units: $(addprefix test-afc-unit-,$(AFC_UNIT_BENCHES))
 
 $(addprefix test-afc-unit-,$(AFC_UNIT_BENCHES)): test-afc-unit-%:
-	$(SIM_COCOTB) $(BUILD)/afc-unit-$* tb_afc_$* test_afc_$* $(ROOT)/dv/afc/$*:$(ROOT)/dv/tests/cases \
-	  dv/afc/$*/tb_afc_$*.f
+	$(CPU_LOG) $(TIER) ci test_afc_$* $(SIM_COCOTB) $(BUILD)/afc-unit-$* tb_afc_$* test_afc_$* \
+	  $(ROOT)/dv/afc/$*:$(ROOT)/dv/tests/cases dv/afc/$*/tb_afc_$*.f
+
+$(addprefix regress-afc-unit-,$(AFC_UNIT_BENCHES)): regress-afc-unit-%:
+	$(CPU_LOG) $(TIER) regress test_afc_$* $(SIM_COCOTB) $(BUILD)/regress-afc-unit-$* tb_afc_$* test_afc_$* \
+	  $(ROOT)/dv/afc/$*:$(ROOT)/dv/tests/cases dv/afc/$*/tb_afc_$*.f
 
 test-afc-top: $(addprefix test-afc-top-,$(AFC_TOP_MODULES))
 
 $(addprefix test-afc-top-,$(AFC_TOP_MODULES)): test-afc-top-%:
-	$(SIM_COCOTB) $(BUILD)/afc-top-$* lntl_afc $* $(ROOT)/dv/afc:$(ROOT)/dv/tests/cases dv/afc/afc_top.f
+	$(CPU_LOG) $(TIER) ci $* $(SIM_COCOTB) $(BUILD)/afc-top-$* lntl_afc $* $(ROOT)/dv/afc:$(ROOT)/dv/tests/cases \
+	  dv/afc/afc_top.f
+
+$(addprefix regress-afc-top-,$(AFC_TOP_MODULES)): regress-afc-top-%:
+	$(CPU_LOG) $(TIER) regress $* $(SIM_COCOTB) $(BUILD)/regress-afc-top-$* lntl_afc $* \
+	  $(ROOT)/dv/afc:$(ROOT)/dv/tests/cases dv/afc/afc_top.f
 
 # COVERAGE
 # Every unit bench and top-level module runs as its own target under Verilator, the top-level ones
@@ -156,7 +219,8 @@ $(addprefix test-afc-top-,$(AFC_TOP_MODULES)): test-afc-top-%:
 # shows what was reached, and the target then fails.
 # make test runs every unit bench and every module of TOP_MODULES and AFC_TOP_MODULES. Coverage runs
 # only the benches and modules named here, the cheapest set of the measured runs that keeps the
-# figures and every cover point of both blocks (the verification notes give the measurement).
+# figures and every cover point of both blocks (the verification notes give the measurement). Like
+# make test, it leaves out the regress-only cases.
 COVERAGE_MODULES := test_smax test_top_cover test_top_coverage test_top_regs test_top_review2 \
                     test_top_review_deadline test_top_errors test_afc_lane test_afc_corners test_afc_cover
 COVERAGE_ATTN_MODULES := $(filter $(TOP_MODULES),$(COVERAGE_MODULES))
@@ -197,13 +261,14 @@ coverage-runs: $(COVERAGE_TOP_MODEL)/Vtop $(COVERAGE_AFC_TOP_MODEL)/Vtop \
 
 $(COVERAGE_UNITS): coverage-unit-%:
 	$(COVERAGE_RUN) build $(COVERAGE_DIR)/unit-$*/obj tb_$* dv/units/$*/tb_$*.f --public-flat-rw
-	$(COVERAGE_RUN) run $(COVERAGE_DIR)/unit-$*/obj $(COVERAGE_DIR)/unit-$* tb_$* test_$* $(ROOT)/dv/units/$*
+	$(TIER) ci test_$* $(COVERAGE_RUN) run $(COVERAGE_DIR)/unit-$*/obj $(COVERAGE_DIR)/unit-$* tb_$* test_$* \
+	  $(ROOT)/dv/units/$*
 
 $(COVERAGE_TOP_MODEL)/Vtop: $(COVERAGE_SOURCES)
 	$(COVERAGE_RUN) build $(COVERAGE_TOP_MODEL) $(TOP_BENCH) dv/top/top.f $(ROOT)/dv/coverage/public.vlt
 
 $(COVERAGE_TOPS): coverage-top-%: $(COVERAGE_TOP_MODEL)/Vtop
-	$(COVERAGE_RUN) run $(COVERAGE_TOP_MODEL) $(COVERAGE_DIR)/top-$* $(TOP_BENCH) $* $(ROOT)/dv/top
+	$(TIER) ci $* $(COVERAGE_RUN) run $(COVERAGE_TOP_MODEL) $(COVERAGE_DIR)/top-$* $(TOP_BENCH) $* $(ROOT)/dv/top
 
 # the AFC alone, for a look at its coverage (the report of make coverage needs both blocks)
 coverage-afc-runs: $(COVERAGE_AFC_TOP_MODEL)/Vtop $(addprefix coverage-afc-top-,$(COVERAGE_AFC_MODULES)) \
@@ -211,15 +276,15 @@ coverage-afc-runs: $(COVERAGE_AFC_TOP_MODEL)/Vtop $(addprefix coverage-afc-top-,
 
 $(COVERAGE_AFC_UNITS): coverage-afc-unit-%:
 	$(COVERAGE_RUN) build $(COVERAGE_DIR)/afc-unit-$*/obj tb_afc_$* dv/afc/$*/tb_afc_$*.f --public-flat-rw
-	$(COVERAGE_RUN) run $(COVERAGE_DIR)/afc-unit-$*/obj $(COVERAGE_DIR)/afc-unit-$* tb_afc_$* test_afc_$* \
-	  $(ROOT)/dv/afc/$*:$(ROOT)/dv/tests/cases
+	$(TIER) ci test_afc_$* $(COVERAGE_RUN) run $(COVERAGE_DIR)/afc-unit-$*/obj $(COVERAGE_DIR)/afc-unit-$* \
+	  tb_afc_$* test_afc_$* $(ROOT)/dv/afc/$*:$(ROOT)/dv/tests/cases
 
 # The file list adds the AFC's cover module to the bench, since only this model counts it.
 $(COVERAGE_AFC_TOP_MODEL)/Vtop: $(COVERAGE_AFC_SOURCES)
 	$(COVERAGE_RUN) build $(COVERAGE_AFC_TOP_MODEL) lntl_afc dv/coverage/afc_top_cov.f
 
 $(COVERAGE_AFC_TOPS): coverage-afc-top-%: $(COVERAGE_AFC_TOP_MODEL)/Vtop
-	$(COVERAGE_RUN) run $(COVERAGE_AFC_TOP_MODEL) $(COVERAGE_DIR)/afc-top-$* lntl_afc $* \
+	$(TIER) ci $* $(COVERAGE_RUN) run $(COVERAGE_AFC_TOP_MODEL) $(COVERAGE_DIR)/afc-top-$* lntl_afc $* \
 	  $(ROOT)/dv/afc:$(ROOT)/dv/tests/cases
 
 # FORMAL
@@ -250,9 +315,10 @@ MUTANT_JOBS ?= 3
 mutants:
 	python3 dv/mutants/run.py $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS)) --jobs $(MUTANT_JOBS) --build $(BUILD)
 
-# the equivalence proofs of the mutant table alone
+# The equivalence proofs of the mutant table alone, every one run again. A proof that passes is
+# recorded in dv/mutants/proofs.txt, which make mutants reads to reuse it while its files are unchanged.
 mutants-proofs:
-	python3 dv/mutants/run.py --proofs --jobs $(MUTANT_JOBS) --build $(BUILD)
+	python3 dv/mutants/run.py --proofs --rerun-proofs --jobs $(MUTANT_JOBS) --build $(BUILD)
 
 clean:
 	rm -rf $(BUILD)
