@@ -59,7 +59,7 @@ tiers-check:
 	python3 dv/tiers.py check
 
 # LINT
-lint: lint-verilator lint-slang lint-afc-verilator lint-afc-slang
+lint: lint-verilator lint-slang lint-afc-verilator lint-afc-slang lint-bf-verilator lint-bf-slang
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module lntl_attn dv/lint/waivers.vlt \
@@ -84,7 +84,7 @@ $(BUILD)/elab.f: $(RTL_LIST)
 flow-home:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
 
-elab: flow-home $(BUILD)/elab.f elab-afc
+elab: flow-home $(BUILD)/elab.f elab-afc elab-bf
 	$(ELAB_CMD)
 
 $(BUILD)/elab-afc.f: $(AFC_RTL_LIST)
@@ -212,6 +212,74 @@ $(addprefix test-afc-top-,$(AFC_TOP_MODULES)): test-afc-top-%:
 $(addprefix regress-afc-top-,$(AFC_TOP_MODULES)): regress-afc-top-%:
 	$(CPU_LOG) $(TIER) regress $* $(SIM_COCOTB) $(BUILD)/regress-afc-top-$* lntl_afc $* \
 	  $(ROOT)/dv/afc:$(ROOT)/dv/tests/cases dv/afc/afc_top.f
+
+# LINTEL-BF
+BF_RTL_LIST := rtl/lntl_bf.f
+BF_MACRO_MODEL := dv/sim/fakeram7_256x32.sv
+BF_UNIT_BENCHES := lane jbuf
+BF_TOP_MODULES := test_bf_top test_bf_review
+BF_PAIR_MODULES := test_bf_pair
+BF_PYTHONPATH := $(ROOT)/dv/bf:$(ROOT)/dv/tests/cases
+BF_REGRESS := $(addprefix regress-bf-top-,$(filter $(BF_TOP_MODULES),$(REGRESS_ONLY))) \
+              $(addprefix regress-bf-pair-,$(filter $(BF_PAIR_MODULES),$(REGRESS_ONLY)))
+CI_TESTS += test-bf
+REGRESS_TESTS += $(BF_REGRESS)
+
+.PHONY: lint-bf-verilator lint-bf-slang elab-bf bf-synth model test-bf bf-accuracy test-bf-units \
+        test-bf-top regress-bf $(BF_REGRESS) $(addprefix test-bf-unit-,$(BF_UNIT_BENCHES)) \
+        $(addprefix test-bf-top-,$(BF_TOP_MODULES)) $(addprefix test-bf-pair-,$(BF_PAIR_MODULES))
+
+lint-bf-verilator:
+	verilator --lint-only -Wall --top-module lntl_bf dv/lint/waivers.vlt -F $(BF_RTL_LIST) $(BF_MACRO_MODEL)
+
+lint-bf-slang:
+	slang --quiet --top lntl_bf -F $(BF_RTL_LIST) $(BF_MACRO_MODEL)
+
+$(BUILD)/elab-bf.f: $(BF_RTL_LIST)
+	mkdir -p $(BUILD)
+	sed 's|^|$(ROOT)/rtl/|' $(BF_RTL_LIST) > $@
+
+elab-bf: flow-home $(BUILD)/elab-bf.f
+	$(ELAB_BF_CMD)
+
+# synthesis of the whole block at 533 MHz, outside CI
+bf-synth: flow-home
+	$(BF_SYNTH_CMD)
+
+# the Murphi models of the agreement and the jitter buffer, outside CI
+model:
+	dv/murphi/run_models.sh $(BUILD)/murphi
+
+test-bf: bf-accuracy test-bf-units test-bf-top
+
+# noise reduction, synchronization and packet loss of the two-ear scene at model level
+bf-accuracy:
+	python3 dv/model/bf_accuracy.py
+
+test-bf-units: $(addprefix test-bf-unit-,$(BF_UNIT_BENCHES))
+
+$(addprefix test-bf-unit-,$(BF_UNIT_BENCHES)): test-bf-unit-%:
+	$(CPU_LOG) $(TIER) ci test_bf_$* $(SIM_COCOTB) $(BUILD)/bf-unit-$* tb_bf_$* test_bf_$* \
+	  $(ROOT)/dv/bf/$*:$(ROOT)/dv/tests/cases dv/bf/$*/tb_bf_$*.f
+
+test-bf-top: $(addprefix test-bf-top-,$(BF_TOP_MODULES)) $(addprefix test-bf-pair-,$(BF_PAIR_MODULES))
+
+$(addprefix test-bf-top-,$(BF_TOP_MODULES)): test-bf-top-%:
+	$(CPU_LOG) $(TIER) ci $* $(SIM_COCOTB) $(BUILD)/bf-top-$* lntl_bf $* $(BF_PYTHONPATH) dv/bf/bf_top.f
+
+$(addprefix test-bf-pair-,$(BF_PAIR_MODULES)): test-bf-pair-%:
+	$(CPU_LOG) $(TIER) ci $* $(SIM_COCOTB) $(BUILD)/bf-pair-$* lntl_bf_pair_tb $* $(BF_PYTHONPATH) \
+	  dv/bf/bf_pair.f
+
+regress-bf: $(BF_REGRESS)
+
+$(filter regress-bf-top-%,$(BF_REGRESS)): regress-bf-top-%:
+	$(CPU_LOG) $(TIER) regress $* $(SIM_COCOTB) $(BUILD)/regress-bf-top-$* lntl_bf $* $(BF_PYTHONPATH) \
+	  dv/bf/bf_top.f
+
+$(filter regress-bf-pair-%,$(BF_REGRESS)): regress-bf-pair-%:
+	$(CPU_LOG) $(TIER) regress $* $(SIM_COCOTB) $(BUILD)/regress-bf-pair-$* lntl_bf_pair_tb $* \
+	  $(BF_PYTHONPATH) dv/bf/bf_pair.f
 
 # COVERAGE
 # Every unit bench and top-level module runs as its own target under Verilator, the top-level ones

@@ -18,3 +18,15 @@ lint_off -rule VARHIDDEN -file "*lntl_afc_cfg_if.sv" -match "*'cfg'*"
 // read some of theirs from the registers at the transfer, so those fields of
 // the copy have no reader.
 lint_off -rule UNUSEDSIGNAL -file "*lntl_afc_cfg_if.sv" -match "*'cfg'*"
+
+// Lintel-BF: package constants and the resampler table serve several units.
+lint_off -rule UNUSEDPARAM -file "*lntl_bf_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*lntl_bf_rs_pkg.sv"
+
+// 'queue' only collides with a C++ library name inside Verilator's own output.
+lint_off -rule SYMRSVDWORD -file "*lntl_bf_txq_if.sv"
+
+// The BF links of the tick and the settings are named after the struct or
+// pulse they carry.
+lint_off -rule VARHIDDEN -file "*lntl_bf_tick_if.sv" -match "*'tick'*"
+lint_off -rule VARHIDDEN -file "*lntl_bf_cfg_if.sv" -match "*'cfg'*"
