@@ -138,11 +138,8 @@ module lntl_bf_lane
 
   always_ff @(posedge clk_i) begin
     if (lane.mac_issue && lane.mac_resample) begin
-      for (int j = 0; j < 2; j++) begin
-        rs_coef_q[j] <= beam_coef_t'(lntl_bf_rs_pkg::RsTable[lane.rs_phase][{
-          lane.index[RsTapW-2:0], j[0]
-        }]);
-      end
+      rs_coef_q[0] <= beam_coef_t'(lntl_bf_rs_pkg::RsTableEven[lane.rs_phase][lane.index[RsTapW-2:0]]);
+      rs_coef_q[1] <= beam_coef_t'(lntl_bf_rs_pkg::RsTableOdd[lane.rs_phase][lane.index[RsTapW-2:0]]);
     end
   end
 

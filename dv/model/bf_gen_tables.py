@@ -26,13 +26,18 @@ def render():
         f"  localparam int RsTaps = {bf_rules.RS_TAPS};",
         "",
         "  // 0.9 sinc(0.9 t) with a Kaiser window (beta 6), each phase summing to 1, Q1.15",
-        f"  localparam logic signed [{bf_rules.SAMPLE_W - 1}:0] RsTable [RsPhases][RsTaps] = '{{",
+        "  // The even and odd taps are two tables, one per multiplier, because synthesis refuses",
+        "  // a constant table of more than 4,096 bits.",
     ]
-    for p, row in enumerate(table):
-        sep = "," if p + 1 < len(table) else ""
-        values = ", ".join(literal(value) for value in row)
-        lines.append(f"    '{{{values}}}{sep}")
-    lines += ["  };", "", "endpackage", ""]
+    for name, first in (("RsTableEven", 0), ("RsTableOdd", 1)):
+        lines.append(
+            f"  localparam logic signed [{bf_rules.SAMPLE_W - 1}:0] {name} [RsPhases][RsTaps / 2] = '{{")
+        for p, row in enumerate(table):
+            sep = "," if p + 1 < len(table) else ""
+            values = ", ".join(literal(value) for value in row[first::2])
+            lines.append(f"    '{{{values}}}{sep}")
+        lines += ["  };", ""]
+    lines += ["endpackage", ""]
     return "\n".join(lines)
 
 
