@@ -295,7 +295,7 @@ the link and the loop, which are sampled when they are used.
      - RO
      - 0
      - bits 15:0 the active epoch and bits 31:16 the pending epoch of the
-       last packet accepted from the other side
+       newest packet accepted from the other side
    * - 0x050
      - THETA_INT
      - RO

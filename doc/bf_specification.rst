@@ -293,9 +293,8 @@ Otherwise, in order:
    makes the link suspect. A second candidate while suspect confirms the
    restart: it is dropped too, and the state becomes LOST. Every accepted
    packet clears suspect.
-#. The packet is accepted: RX_PACKETS counts, the silence count is cleared,
-   and the PEER register takes its epochs. A D that differs from the local D
-   sets IRQ_STATUS.D_MISMATCH.
+#. The packet is accepted: RX_PACKETS counts and the silence count is
+   cleared. A D that differs from the local D sets IRQ_STATUS.D_MISMATCH.
 #. Classification, against the last accepted sequence number L (serial on 16
    bits, d = SEQ - L): the first packet since reset, LINK_EN rise or LOST is
    in order. d = 1 is in order. d > 1 is a gap, and RX_LOST_FRAMES counts
@@ -311,7 +310,7 @@ Otherwise, in order:
    ECHO_SEQ in the TX table also tells the agreement whether the packet
    echoes a packet sent since this side's reset.
 #. The agreement fields of a packet that is newer than every packet before
-   it (see the agreement rules). Older packets are never used for
+   it (see the agreement rules), and the PEER register takes its epochs. Older packets are never used for
    agreement, so a side never takes an older view of its peer.
 #. The payload commit (see the jitter buffer), unless the state is not
    SNAPPED or this packet, or an earlier one in the same pass, made the

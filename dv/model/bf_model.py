@@ -455,7 +455,6 @@ class BfModel:
         # acceptance
         self._count("RX_PACKETS")
         self.silence = 0
-        self.peer_epochs = (hdr["active_epoch"] | hdr["pending_epoch"] << 16) & MASK32
         if hdr["delay"] != self.delay:
             self.irq_status |= regs.IRQ_D_MISMATCH
         if not hdr["fresh"]:
@@ -490,6 +489,7 @@ class BfModel:
                         klass = "reordered"
         if newest:
             self.last_seq = seq
+            self.peer_epochs = (hdr["active_epoch"] | hdr["pending_epoch"] << 16) & MASK32
         if klass == "duplicate":
             self._count("RX_DUPLICATE")
         elif klass == "reordered":

@@ -915,7 +915,7 @@ def test_older_packets_are_not_used_for_agreement():
     model.rx_packet(1100, 1124, _peer_packet(9, active=newer))   # overtaken packet
     _scripted(model, 1, 2)
     assert model.active == (rules.make_epoch(2, 1), 0x40)
-    assert model.peer_epochs == newer[0]  # PEER still takes every accepted packet's epochs
+    assert model.peer_epochs == rules.make_epoch(2, 1)  # PEER follows the newest packet only
 
 
 def test_jitter_buffer_write_window():
