@@ -22,13 +22,18 @@ lntl_split_add.sv
 lntl_ram_256x32.sv
 lntl_bf_crc32.sv
 lntl_bf_io.sv
+lntl_bf_pass_step.sv
+lntl_bf_pass_out.sv
 lntl_bf_pass.sv
 lntl_bf_lane.sv
 lntl_bf_hist.sv
 lntl_bf_coef.sv
 lntl_bf_tx.sv
+lntl_bf_rx_commit.sv
 lntl_bf_rx.sv
 lntl_bf_jbuf.sv
+lntl_bf_sync_tables.sv
+lntl_bf_sync_loop.sv
 lntl_bf_sync.sv
 lntl_bf_agree.sv
 lntl_bf_csr.sv

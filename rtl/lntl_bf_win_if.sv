@@ -5,4 +5,5 @@ interface lntl_bf_win_if;
 
   modport csr(output waiting, input busy);
   modport pass(input waiting, output busy);
+  modport observer(input waiting, input busy);
 endinterface
