@@ -427,7 +427,6 @@ module lntl_bf_agree
   logic late_apply_q;
   logic epoch_conflict_q;
   logic proposal_lost_q;
-  logic op_applied_q;  // an apply since the operation started
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -439,7 +438,6 @@ module lntl_bf_agree
       late_apply_q <= 1'b0;
       epoch_conflict_q <= 1'b0;
       proposal_lost_q <= 1'b0;
-      op_applied_q <= 1'b0;
     end else begin
       tick_done_q <= op_q == OpTickApply;
       adopt_done_q <= op_q == OpConfirm;
@@ -449,11 +447,6 @@ module lntl_bf_agree
       late_apply_q <= late_apply;
       epoch_conflict_q <= epoch_conflict;
       proposal_lost_q <= proposal_lost;
-      if (idle) begin
-        op_applied_q <= 1'b0;
-      end else if (applied) begin
-        op_applied_q <= 1'b1;
-      end
     end
   end
 
@@ -461,7 +454,6 @@ module lntl_bf_agree
   assign adopt.done = adopt_done_q;
   assign agree.propose_ack = ack_q;
   assign agree.propose_refused = refused_q;
-  assign agree.applied = (tick_done_q || adopt_done_q) && (op_applied_q || applied_q);
 
   assign events.applied = applied_q;
   assign events.late_apply = late_apply_q;

@@ -30,3 +30,7 @@ lint_off -rule SYMRSVDWORD -file "*lntl_bf_txq_if.sv"
 // pulse they carry.
 lint_off -rule VARHIDDEN -file "*lntl_bf_tick_if.sv" -match "*'tick'*"
 lint_off -rule VARHIDDEN -file "*lntl_bf_cfg_if.sv" -match "*'cfg'*"
+
+// The agreement unit takes the owner of an epoch from its side bit, so the
+// side field of the peer's agreement fields has no reader there.
+lint_off -rule UNUSEDSIGNAL -file "*lntl_bf_adopt_if.sv" -match "*'peer'*"
