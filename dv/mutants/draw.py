@@ -18,8 +18,9 @@ import tempfile
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-FILE_LISTS = {"lntl_attn.f": (), "lntl_afc.f": ("lntl_attn.f",)}
-NOT_DRAWN = ("lntl_pkg", "lntl_tab_pkg", "lntl_attn", "lntl_afc_pkg", "lntl_afc_tab_pkg", "lntl_afc")
+FILE_LISTS = {"lntl_attn.f": (), "lntl_afc.f": ("lntl_attn.f",), "lntl_bf.f": ("lntl_attn.f", "lntl_afc.f")}
+NOT_DRAWN = ("lntl_pkg", "lntl_tab_pkg", "lntl_attn", "lntl_afc_pkg", "lntl_afc_tab_pkg", "lntl_afc",
+             "lntl_bf_pkg", "lntl_bf_rs_pkg", "lntl_bf")
 SOURCE_BYTES = 1 << 20
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "caught"]
@@ -70,6 +71,12 @@ UNIT_TESTS = {
     "lntl_afc_hist": "test-afc-unit-lane",
     "lntl_ram_reg": "test-afc-unit-lane",
     "lntl_afc": "test-afc-top-test_afc_top",
+    "lntl_bf_lane": "test-bf-unit-lane",
+    "lntl_bf_hist": "test-bf-unit-lane",
+    "lntl_bf_coef": "test-bf-unit-lane",
+    "lntl_ram_256x32": "test-bf-unit-lane",
+    "lntl_bf_jbuf": "test-bf-unit-jbuf",
+    "lntl_bf": "test-bf-top-test_bf_top",
 }
 
 
