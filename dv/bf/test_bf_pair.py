@@ -1,0 +1,283 @@
+import statistics
+
+import bf_regs as regs
+import cocotb
+from bf_link import link_pair
+
+from bf_env import (
+    PASS_BOUND,
+    BfEnv,
+    alignment_errors,
+    figure,
+    interpolated_index,
+    link_settings,
+    load_beam,
+    quiet_read_state,
+    seeded_pairs,
+)
+from bf_peer import FRAME_TICKS
+
+PERIOD = 260
+LATENCY_TICKS = 12
+LOCK_FRAMES = 256
+BINAURAL_ADAPT = regs.MODE_BINAURAL | regs.SET_ADAPT | 4 << regs.SET_MU_SHIFT_SHIFT
+
+
+async def pair_start(dut, bound_cycles):
+    env = BfEnv(dut, ("left_", "right_"), ("left", "right"))
+    env.start(bound_cycles)
+    resets = [cocotb.start_soon(side.reset()) for side in env.sides]
+    for task in resets:
+        await task
+    for side in env.sides:
+        side.apb_idle = (0, 4)
+    return env
+
+
+async def pair_up(env, seed, ticks, ppm=250.0, latency_ticks=LATENCY_TICKS, jitter=True, acq_count=4,
+                  timeout=None, redundant=False, **faults):
+    """Both ears with a fixed beam and the link on; the right ear's ticks are ppm slower than the left's."""
+    left, right = env.sides
+    for side, is_left in ((left, True), (right, False)):
+        await load_beam(side)
+        await link_settings(side, PERIOD, acq_count=acq_count, timeout=timeout, left=is_left, redundant=redundant)
+    l2r, r2l = link_pair(seed, latency_ticks * PERIOD, PERIOD if jitter else 0, **faults)
+    env.connect_pair(l2r, r2l)
+    left.send(seeded_pairs(seed), ticks)
+    right.send(seeded_pairs(seed + 1), ticks)
+    left.pace(PERIOD)
+    right.pace(PERIOD * (1 + ppm * 1e-6), delay=env.rng.randint(4, PERIOD))
+    return l2r, r2l
+
+
+def both_locked(env):
+    return all(side.board.model.link_state == 2 for side in env.sides)
+
+
+async def wait_both_locked(env, limit_ticks):
+    await env.wait_until(lambda: both_locked(env) or env.side.ticks >= limit_ticks)
+    assert both_locked(env), f"not both LOCKED after {env.side.ticks} ticks"
+
+
+def apply_ticks(side, epoch):
+    """The first tick whose pass left `epoch` active, with its record."""
+    for index, (n, active_epoch, _settings) in enumerate(side.board.actives):
+        if active_epoch == epoch:
+            return n, side.board.records[index]
+    return None, None
+
+
+def alignment(env, side, other, after_tick=0):
+    records = [record for record in side.board.records if record.n >= after_tick]
+    cycles = side.mic_cycles[len(side.mic_cycles) - len(side.board.records):]
+    cycles = cycles[len(cycles) - len(records):]
+    errors = alignment_errors(records, cycles, interpolated_index(other.mic_cycles))
+    if not errors:
+        return None, None, 0, None
+    rms = statistics.fmean(error * error for error in errors) ** 0.5
+    return rms, max(abs(error) for error in errors), len(errors), statistics.fmean(errors)
+
+
+async def finish(env, checks=()):
+    await env.settle()
+    for side in env.sides:
+        await quiet_read_state(env, side)
+        side.check_order()
+        worst = side.check_pass()
+        side.board.check_sent(side.tx_packets)
+        figure(env.log, "%s pass: worst %s cycles (target %d)", side.name, worst, PASS_BOUND)
+        env.log.info("%s: %d ticks, %d TX packets compared, %d RX packets, model counters %s", side.name,
+                     side.ticks, side.board.tx_checked, len(side.rx_packets),
+                     {k: v for k, v in side.board.model.counters.items() if v})
+    for check in checks:
+        check()
+    env.finish()
+
+
+# LOCK AT THE RATE OFFSET LIMITS
+@cocotb.test()
+@cocotb.parametrize(ppm=(250.0, -250.0))
+async def lock_rate_offset(dut, ppm):
+    """Both ears with a rate offset of +-250 ppm and jitter of +-1 tick: LOCKED, and theta and epsilon read back
+    bit-exact on both ears. At +250 ppm ACQ_COUNT keeps its reset value, so LOCKED must come within 256 frames
+    of the first packet. At -250 ppm ACQ_COUNT is 4 to keep the run short.
+
+    The alignment error is logged over the frames after the lock but not held to its target here, because
+    those first frames are the loop's worst and the target is measured over 800 frames by the model-level
+    accuracy run."""
+    acq_count = 96 if ppm > 0 else 4
+    ticks = 3400 if ppm > 0 else 800
+    env = await pair_start(dut, bound_cycles=ticks * PERIOD + 400_000)
+    left, right = env.sides
+    await pair_up(env, 0x100 + int(ppm), ticks, ppm=ppm, acq_count=acq_count)
+    await wait_both_locked(env, LOCK_FRAMES * FRAME_TICKS)
+    first_packet = min(cycle for side in env.sides for _tag, _words, cycle, _last in side.rx.delivered)
+    lock_frames = (env.cycle_now() - first_packet) / (PERIOD * FRAME_TICKS)
+    figure(env.log, "LOCKED %.1f frames after the first packet at %+g ppm (target %d)", lock_frames, ppm,
+           LOCK_FRAMES)
+    await finish(env)
+    for side, other in ((left, right), (right, left)):
+        rms, peak, count, mean = alignment(env, side, other)
+        figure(env.log, "%s alignment error over the %d ticks after the lock: %.3f tick RMS, %.3f tick peak, "
+               "%.3f tick mean (not held to the target here)", side.name, count, rms, peak, mean)
+    assert lock_frames <= LOCK_FRAMES, f"LOCKED after {lock_frames:.1f} frames"
+
+
+# AGREEMENT
+@cocotb.test()
+async def agreement_no_loss(dut):
+    """The left host proposes binaural with adaptation: both ears apply it on the same audio frame."""
+    ticks = 1000
+    env = await pair_start(dut, bound_cycles=ticks * PERIOD + 400_000)
+    left, right = env.sides
+    await pair_up(env, 0x200, ticks)
+    await wait_both_locked(env, 800)
+    await left.write(regs.SETTINGS, BINAURAL_ADAPT)
+    assert not await left.write(regs.PROPOSE, 1)
+    model = left.board.model
+    epoch, frame = model.pending.epoch, model.pending.frame
+    await finish(env)
+    n_left, _ = apply_ticks(left, epoch)
+    n_right, record = apply_ticks(right, epoch)
+    assert n_left is not None and n_right is not None, "the proposal was not applied on both ears"
+    delay = model.delay
+    left_frame = ((n_left - delay) >> 5) & 0xFFFF
+    right_frame = (record.read_int >> 5) & 0xFFFF if record.read_int is not None else None
+    figure(env.log, "apply: left at tick %d (delayed frame %d), right at tick %d (read frame %s), T %d", n_left,
+           left_frame, n_right, right_frame, frame)
+    assert left_frame == frame and right_frame == frame, "the ears applied on different frames"
+
+
+@cocotb.test()
+async def agreement_after_loss(dut):
+    """A proposal whose packets are lost both ways for several frames: once one packet has passed each way, both
+    ears hold the same active settings within 2 frames."""
+    ticks = 1250
+    env = await pair_start(dut, bound_cycles=ticks * PERIOD + 400_000)
+    left, right = env.sides
+    l2r, r2l = await pair_up(env, 0x300, ticks, timeout=64)
+    await wait_both_locked(env, 800)
+    frame = left.ticks // FRAME_TICKS
+    l2r.fade(frame, 12)
+    r2l.fade(frame + 2, 6)
+    await left.write(regs.SETTINGS, BINAURAL_ADAPT)
+    assert not await left.write(regs.PROPOSE, 1)
+    epoch = left.board.model.pending.epoch
+    await finish(env)
+    n_left, _ = apply_ticks(left, epoch)
+    n_right, _ = apply_ticks(right, epoch)
+    assert n_left is not None and n_right is not None, "the proposal was not applied on both ears"
+    through = [first for tag, _words, first, _last in right.rx.delivered if tag is not None and tag >= frame + 12]
+    limit = through[0] + 2 * FRAME_TICKS * PERIOD if through else None
+    apply_cycle = right.mic_cycles[n_right - right.board.records[0].n]
+    figure(env.log, "after loss: right applied at cycle %d, first packet through at %s", apply_cycle,
+           through[:1])
+    assert limit is None or apply_cycle <= limit, "right ear disagreed for more than 2 frames after a packet"
+    assert left.board.model.active == right.board.model.active, "ears end on different active settings"
+
+
+# LINK SILENCE AND REACQUISITION
+@cocotb.test()
+async def silence_reacquire(dut):
+    """Both directions silent for longer than LINK_TIMEOUT: both ears go LOST and lock again."""
+    ticks = 1700
+    env = await pair_start(dut, bound_cycles=ticks * PERIOD + 400_000)
+    left, right = env.sides
+    l2r, r2l = await pair_up(env, 0x400, ticks, timeout=6)
+    await wait_both_locked(env, 800)
+    frame = left.ticks // FRAME_TICKS + 1
+    l2r.fade(frame, 10)
+    r2l.fade(frame, 10)
+    await env.wait_until(lambda: all(side.board.model.counters["LINK_LOSSES"] for side in env.sides) or
+                         left.ticks > ticks - 600)
+    await env.wait_until(lambda: both_locked(env) or left.ticks >= ticks - 20)
+    assert both_locked(env), "not LOCKED again after the silence"
+    await finish(env)
+    for side in env.sides:
+        assert side.board.model.counters["LINK_LOSSES"] == 1
+
+
+# PEER RESET IN MID-STREAM
+@cocotb.test()
+async def peer_reset(dut):
+    """The right ear is reset while locked and comes back: the left ear confirms the restart, both lock again,
+    and every output sample of the left ear stays in order."""
+    ticks = 1700
+    env = await pair_start(dut, bound_cycles=ticks * PERIOD + 500_000)
+    left, right = env.sides
+    await pair_up(env, 0x500, ticks)
+    await wait_both_locked(env, 800)
+    await env.wait(env.rng.randint(0, FRAME_TICKS * PERIOD))
+    await right.reset()
+    await load_beam(right)
+    await link_settings(right, PERIOD, acq_count=4)
+    right.send(seeded_pairs(0x501), ticks - left.ticks)
+    right.pace(PERIOD * (1 + 250e-6))
+    await env.wait_until(lambda: both_locked(env) or right.ticks >= ticks - left.ticks - 20)
+    await finish(env)
+    assert left.board.model.counters["RESTARTS"] == 1, "the left ear did not confirm one restart"
+
+
+# DUPLICATES AND REORDERING
+@cocotb.test()
+async def duplicate_reorder_burst(dut):
+    """A burst of duplicated and reordered packets both ways while locked."""
+    ticks = 1050
+    env = await pair_start(dut, bound_cycles=ticks * PERIOD + 400_000)
+    left, right = env.sides
+    l2r, r2l = await pair_up(env, 0x600, ticks)
+    await wait_both_locked(env, 800)
+    frame = left.ticks // FRAME_TICKS + 2
+    for offset in range(10):
+        for link in (l2r, r2l):
+            if offset % 3 == 0:
+                link.reorder(frame + offset)
+            link.duplicate(frame + offset, after=env.rng.randint(0, 3 * FRAME_TICKS * PERIOD))
+    await env.wait_until(lambda: left.ticks >= ticks - 40)
+    l2r.flush()
+    r2l.flush()
+    await finish(env)
+    for side in env.sides:
+        counters = side.board.model.counters
+        assert counters["RX_DUPLICATE"] + counters["RX_REORDERED"] + counters["RX_LATE"] > 0
+
+
+# BOTH STAGING BUFFERS FULL
+@cocotb.test()
+async def rx_back_to_back(dut):
+    """Deliveries held and then released together, so that packets arrive back to back and fill both staging
+    buffers: TREADY falls and nothing is lost."""
+    ticks = 450
+    env = await pair_start(dut, bound_cycles=ticks * PERIOD + 400_000)
+    left, right = env.sides
+    l2r, r2l = await pair_up(env, 0x700, ticks)
+    await env.wait_until(lambda: right.board.model.counters["RX_PACKETS"] >= 3)
+    now = env.cycle_now()
+    l2r.stall(now, now + 3 * FRAME_TICKS * PERIOD + PERIOD // 2)
+    await env.wait_until(lambda: right.ticks >= ticks - 40)
+    await finish(env)
+    held = right.board.model.counters["RX_PACKETS"]
+    assert held > 0
+    full = [cycle for cycle in right.rx_blocked]
+    figure(env.log, "right RX TREADY low with a word offered in %d cycles", len(full))
+    assert full, "both staging buffers never filled"
+
+
+# TX STALLED ACROSS A FRAME BOUNDARY
+@cocotb.test()
+async def tx_stall_frame_boundary(dut):
+    """The left TX port held for about two frames across frame boundaries, in the middle of a packet: the packet
+    in progress finishes, a waiting one is replaced, and the right ear copes with the gap."""
+    ticks = 450
+    env = await pair_start(dut, bound_cycles=ticks * PERIOD + 400_000)
+    left, right = env.sides
+    await pair_up(env, 0x800, ticks)
+    await env.wait_until(lambda: len(left.tx_packets) >= 2)
+    await env.wait_until(lambda: left.tx_offer is not None, step=1)
+    now = env.cycle_now() + 5
+    left.tx_ready.stalls.append((now, now + 2 * FRAME_TICKS * PERIOD + FRAME_TICKS * PERIOD // 2))
+    await env.wait_until(lambda: left.ticks >= ticks - 40)
+    await finish(env)
+    counters = left.board.model.counters
+    assert counters["TX_REPLACED"] >= 1, "no waiting packet was replaced"
+    assert not left.board.model.tx_ambiguous, "the replacement depended on where the pass queues its packet"
