@@ -351,9 +351,10 @@ Settings agreement
 ------------------
 
 The synchronized settings are one word: MODE, ADAPT, MU_SHIFT, LEAK_SHIFT and
-ETA. The rules below were model-checked in Murphi before the RTL of the
-agreement, RX and jitter-buffer units was written (see the models at the
-end). Each side holds:
+ETA. The rules below come from the Murphi models of the agreement, written
+and run before the RTL of the agreement, RX and jitter-buffer units (see
+Protocol models for what the models checked and what they did not). Each
+side holds:
 
 .. list-table::
    :header-rows: 1
@@ -472,8 +473,9 @@ Applying
   when it changes the effective mode.
 - LEAD must let the losing side of a crossing hear the winner before its
   own T. The two proposals can be one trip apart, so LEAD x 32 + D must
-  cover twice (32 + the largest one-way latency + jitter) ticks. At 4 ms and
-  D = 128 that is LEAD >= 2 frames. The reset value is 8.
+  cover twice (32 + the largest one-way latency + jitter) ticks. At 4 ms, a
+  jitter of one tick and D = 128 that is 194 ticks, so LEAD >= 3 frames.
+  The reset value is 8.
 
 Within a pass the packets come first, in arrival order, then the release of
 a held PROPOSE, then the apply point. A PROPOSE write waits for the end of a
@@ -486,7 +488,8 @@ Modes and crossfade
 -------------------
 
 The effective mode is the active MODE, except that binaural falls back to
-local while the link is not LOCKED. When the effective mode of a tick
+local while the link is not LOCKED. MODE 3 cannot be written locally, and a
+MODE 3 that arrives in a peer's settings word is taken as local. When the effective mode of a tick
 differs from the fade target, a crossfade starts at that tick from the fade
 target (the mode just reached, when a fade is cut short) to the new mode.
 For the 32 ticks k = 1..32 of the fade, o = sat16(o_from + rnd((o_to -

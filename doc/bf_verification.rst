@@ -1,0 +1,1060 @@
+Lintel-BF verification
+======================
+
+The binaural beamformer is checked against one tick-level model of one ear
+(``dv/model/bf_model.py``), which is bit-exact to the rules module
+(``dv/model/bf_rules.py``) and was written from the specification. Two copies of the model joined by the link model (``dv/model/bf_link.py``)
+stand for the two ears, and a float64 model of the signal path
+(``dv/model/bf_float_model.py``) serves the noise-reduction targets in the
+two-ear scene (``dv/tests/cases/bf_scene.py``). Murphi models of the settings
+agreement and of the jitter buffer were written and run before their RTL. One
+of them does not yet meet its time limit (see the protocol models).
+
+Every cocotb test starts the design from random initial state, holds reset for
+a random number of cycles, runs on a fixed seed with a cycle watchdog, and
+compiles the bound checkers of ``dv/checkers/lntl_bf_*_chk.sv``. Tests that
+fail today stay in the suite and are listed in ``dv/known_issues.txt``.
+
+Rules module and fixed-point model
+----------------------------------
+
+The rules module holds every number format, rounding and bit-level rule of the
+specification as plain functions on Python integers: the fixed beam and its
+40-bit sum, the resampler table and its phase selection, the blocking
+difference, the reciprocal table, the step and the tap update with its leak,
+the filter coefficient and output, the mix and the crossfade, the time base
+fraction, the measurement, the loop update, the read position, the expected
+frame of the restart check, the nearest frame of a payload, the epoch order,
+the CRC and the packet layout. The generator ``dv/model/bf_gen_tables.py``
+writes the resampler table ``rtl/lntl_bf_rs_pkg.sv`` from it, and
+``test_bf_rules.test_generated_package_is_current`` fails when the committed
+package differs from a fresh run.
+
+The model is one ``BfModel`` object per ear, fed with the port events of that
+ear in cycle order: the microphone transfer, the last word of an RX packet,
+the TX offer, the first and last TX handshakes and each APB completion. It
+imports only the rules module and the register map. A pass is atomic at its
+microphone transfer. Packets whose last word was taken before that cycle are
+processed in the pass, and a last word in that cycle or later waits for the
+next tick. Timestamps come from the cycle numbers passed in, so the model
+forms the local time of every handshake as the block does.
+
+The model is bit-exact, and the scoreboard compares exactly, for:
+
+- every output sample, in order,
+- every word of every TX packet, including PREV_TX_TIME and ECHO_RX_TIME,
+- PSLVERR of every APB access,
+- every register read that falls between passes, which includes STATUS (less
+  BUSY), the agreement registers, theta, epsilon, LATENCY, IRQ_STATUS and
+  every counter.
+
+The model is not cycle-exact inside a pass. The block spreads a pass over up
+to 256 cycles and changes its counters, STATUS, IRQ_STATUS, theta and the
+agreement registers at cycles of its own, which the interface notes leave
+free. The model changes them all at the transfer. The cases that follow from
+this are handled as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Handling
+   * - a read of a register that a pass changes, while a pass may run
+     - accepted at the model's value before or after the tick, and a counter
+       anywhere between the two
+   * - STATUS.BUSY
+     - masked in every compare, and checked only as clear between passes
+   * - ``irq_o``
+     - compared with the model at the quiet points where the tests read the
+       state back
+   * - writes of LINK_EN, LOOP_GAINS, TOLERANCE, ACQ_COUNT, LINK_TIMEOUT, LEAD
+       or DELTA during a pass
+     - not cycle-exact in the model, so the tests write them before the
+       microphone stream starts, and clear LINK_EN only with no stream
+       running
+   * - a write of 1 to IRQ_STATUS that meets an event inside a pass
+     - not cycle-exact in the model. Only ``proposal_apply`` clears an
+       interrupt, after the apply that set it, and no test aims a clear at an
+       event.
+   * - a timestamp within two cycles of a TICK_RECIP write
+     - the RTL feeds its multiply two cycles ahead with the value of that
+       time, while the model takes the value at the handshake. The tests set
+       TICK_RECIP before the link is enabled.
+   * - a TX packet queued while another waits under a TX stall
+     - whether it replaces the waiting one depends on the cycle the pass
+       queues it. The model flags an offer inside that window
+       (``tx_ambiguous``), and the scoreboard fails the test when it is set.
+
+``dv/model/tests/test_bf_rules.py`` works the rules out by hand and against
+independent forms: rounding and saturation at their edges, the beam sum
+against float and its worst case of 37 bits, the resampler table against a
+NumPy prototype, its symmetry and phase sums, the step against the exact
+quotient, the theta measurement from constructed timestamps at the wrap, the
+loop clamps, the read position's step of 0 to 2 ticks, the restart span, the
+CRC against zlib and the total epoch order at half the space.
+``dv/model/tests/test_bf_model.py`` runs one or two models with a small cycle
+scheduler of its own (fixed latency per direction, drops, duplicates and TX
+stalls). It checks the resampler output of every valid tick against the rules
+module over the remote beam that the other model produced, and the update,
+filter and step of 3,000 ticks against a plain-Python replay written
+separately in the test. The other cases cover the agreement rules, the restart
+rules, the classification counters and the jitter-buffer window. The three
+files hold 117 cases, and all of them passed when we ran pytest on them.
+
+Float64 model and the two-ear scene
+-----------------------------------
+
+The scene follows the specification's section on the two-ear scene. The
+choices it leaves open were made as follows.
+
+- Plane waves at 343 m/s, with the front and rear microphones 5 mm ahead of
+  and behind each ear's centre. The talker straight ahead reaches the rear
+  microphone 0.4665 ticks after the front one.
+- The talker is speech-shaped Gaussian noise (a first-order rise to 100 Hz,
+  flat to 500 Hz, 9 dB per octave down above) at -30 dBFS at every microphone.
+- The noise is white Gaussian noise from 90 degrees left at -30 dBFS at both
+  left microphones. The right ear gets it 6 dB down and 8.3965 ticks later, at
+  both of its microphones together. There is no head shadow beyond the 6 dB.
+- Every source is one 4 s period of band-limited noise, with zero at DC and
+  Nyquist, and every delay is an FFT phase shift over that period. The
+  fractional delays are therefore exact for the periodic signal.
+- The microphone samples are the sum, rounded half up to Q1.15, from the seed
+  0x5CE7E0B1. The talker and noise components stay in float for the shadow
+  filters.
+
+Both ears use one fixed beam, a delay-and-subtract cardioid with an
+equalizer, from one least-squares fit over 50 Hz to 7.6 kHz. A source straight
+ahead must give a first-order high-pass at 1 kHz delayed by 7 ticks, and a
+source straight behind must give nothing, with equal weight. The plain
+cardioid's response rises by 6 dB per octave over the whole band, which would
+put the talker's power in the top octave, where the resampler's cutoff at 0.9
+times Nyquist removes it from the remote beam. The scene was not run with the
+plain cardioid, so this is the reason for the choice and not a measurement.
+The coefficients as built, in Q2.14, are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - h_f
+     - -162
+     - -168
+     - -196
+     - -238
+     - -232
+     - -331
+     - -169
+     - 14028
+     - 9470
+     - 6239
+     - 4051
+     - 2579
+     - 1563
+     - 875
+     - 405
+     - 49
+   * - h_r
+     - 382
+     - -139
+     - 614
+     - -322
+     - 1025
+     - -880
+     - 2471
+     - -7962
+     - -13736
+     - -6333
+     - -5767
+     - -2592
+     - -2417
+     - -807
+     - -850
+     - 6
+
+Their response in dB, from ``python3 dv/tests/cases/bf_scene.py``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - 125 Hz
+     - 250 Hz
+     - 500 Hz
+     - 1 kHz
+     - 2 kHz
+     - 4 kHz
+     - 7 kHz
+   * - ahead
+     - -19.0
+     - -13.3
+     - -7.7
+     - -2.9
+     - -1.0
+     - -0.4
+     - 0.3
+   * - 90 degrees
+     - -24.1
+     - -18.9
+     - -13.5
+     - -9.0
+     - -6.8
+     - -5.7
+     - -3.8
+   * - behind
+     - -31.5
+     - -32.9
+     - -39.6
+     - -37.7
+     - -37.2
+     - -35.1
+     - -26.3
+
+The float64 model is the signal path of one ear with ideal alignment. The
+remote beam arrives delayed by exactly D, with no resampler and no
+quantization. It uses the fixed-point order of the pass (the update with the
+previous tick's step, then the filter, then the new step from z and P_b over
+64 ticks), adapts on the sum of the components, and passes the talker and the
+noise through the same time-varying filter. In the accuracy run it takes v as
+valid from the tick where the fixed-point v first became valid, and binaural
+mode from the tick where the fixed-point mode did. It has no crossfade and no
+link, so it is compared only over the last second.
+
+Link model
+----------
+
+``dv/model/bf_link.py`` is one direction of the ear-to-ear link. It only
+schedules packets and knows nothing of the block. A packet sent at t is due
+at t plus the latency plus a jitter drawn uniformly within the stated bound,
+never before t. Times are in the caller's unit, cycles in cocotb and ticks or
+cycles at model level. Scripted faults (drop, fade over a run of frames,
+duplicate after a chosen delay, corruption of a random or chosen bit, reorder
+behind the next packet, extra delay, stall windows) and random faults by
+probability can be combined. Each packet takes the same eight random draws
+whatever faults are set, so a run with a scripted fault keeps the timing of
+every other packet of the same run without it. A corrupted packet always
+fails the CRC, because one to four distinct bits are flipped.
+``dv/model/tests/test_bf_link.py`` covers determinism from the seed, the
+latency and jitter bounds, each fault kind and the CRC of corrupted packets.
+
+Testbench
+---------
+
+``dv/lib/bf_env.py`` drives the flat ports of one or two instances. The
+microphone source runs back to back, at random, in bursts or paced at a fixed
+period, the output and TX sinks stall at random with a bounded run, the RX
+source can put gaps between words, and the APB driver has random idle cycles.
+One coroutine samples every port at each edge, then lets the scripted peer or
+the link model move packets, then sets up the drivers for the next cycle. It
+skips edges at which nothing can happen and wakes on any TVALID, PSEL or
+reset. The monitor itself checks that TDATA and TLAST stay stable and TVALID
+stays high until each transfer, that no transfer happens in reset, that the
+ports stay quiet through reset and the clear walk, that the walk lasts 256
+cycles, and that both TREADY rise together after it.
+
+The top-level tests run a tick every 260 cycles with a one-way latency of 12
+ticks, not the 33,312 cycles of 16 kHz at 533 MHz, to keep their run time
+short. They set LEAD to 3 for the same reason, which still covers a crossing
+at their latencies (3 frames and D against two trips). The model-level
+accuracy run uses the real tick period and the reset LEAD of 8.
+
+Scripted peer
+~~~~~~~~~~~~~
+
+``dv/lib/bf_peer.py`` plays the other ear for tests of one instance. It
+ticks on a clock of its own (a period in cycles with a rate offset in ppm),
+sends one packet per frame with timestamps from that clock, and echoes the
+newest of the block's packets that has reached it. The remote beam is a
+pseudo-random sample of the remote tick index, so a redundant copy always
+equals its original. The test sets its FRESH flag, its active and pending
+settings, frames it leaves out, and damage of its own (a bad CRC, a short or
+long packet, a bad version, or a flipped bit). It can restart with a new
+frame count. Packets from the peer pass through the link model with jitter,
+while the block's packets reach the peer after a fixed latency. The peer's
+packet encoder and decoder, and its CRC, are written separately from the
+rules module.
+
+Two-instance harness
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/bf/lntl_bf_pair_tb.sv`` holds two instances of ``lntl_bf`` on one clock
+with separate resets, and brings out both link ports. The harness sends each
+TX packet into one direction of a link pair at the cycle of its first word
+and offers it on the other instance's RX port when it is due. The right ear's
+microphone stream is paced a chosen number of ppm slower than the left's.
+Tests of one instance on this top hold the right instance in reset with its
+inputs low.
+
+Scoreboard
+~~~~~~~~~~
+
+``dv/lib/bf_scoreboard.py`` keeps one model per instance, started at the end
+of each clear walk, and feeds it in cycle order. In one cycle the microphone
+transfer goes first, then the end of an RX packet, then the TX offer and
+words, then the APB completion. What each check compares:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Compared with
+   * - output beats
+     - the model's o[n], beat by beat, and one beat for every transfer at the
+       end
+   * - TX words
+     - the model's packet at the offer, word by word, with TLAST on its last
+       word
+   * - APB
+     - PSLVERR of every access, read data exactly between passes and within
+       the before-and-after range during a pass
+   * - state readback
+     - STATUS, THETA_INT, THETA_FRAC, EPSILON, LATENCY, ACTIVE, EPOCHS,
+       PENDING, PENDING_FRAME, PEER, IRQ_STATUS and every counter, read
+       between passes at the end of every test, with ``irq_o``
+   * - pass bound
+     - at most 256 cycles from a transfer to the first TVALID of its output
+       beat, over every beat that no older beat held back
+   * - TX packets, independently
+     - the peer's decoder on every packet sent (length, CRC, version,
+       reserved bits zero, fields zero without their valid flag, one packet
+       per frame in sequence, PREV_TX_TIME equal to the local time at the
+       previous packet's first word, ECHO_RX_TIME equal to the local time at
+       an arrival of that packet)
+
+The independent TX checks run in the tests of ``test_bf_top``. Everything
+else runs in every top-level test.
+
+Checkers
+~~~~~~~~
+
+Each unit has a bound checker, eleven in all. They assert the AXI-Stream
+rules on the outputs, that no port accepts a transfer in reset or during the
+clear walk, that the walk is 256 cycles and clears in order, one pass per
+transfer and the pass bound of 256 cycles, the order of the pass steps (the
+packets after the loop's step, the silence check after the packets, the
+agreement after that, the resampler read after all of them, and the packet
+queued at the end of a frame's last pass), the local time and its fraction in
+every cycle, the output FIFO bounds and order, and host requests served only
+between passes. The link units' checkers assert the link state machine's
+transitions and what each entry clears, that a snap happens only in ACQUIRE,
+the read position moving forward by at most two slots, the TX table stamp at
+the first word, TLAST and the CRC word, the replacement of a waiting packet,
+TREADY on RX falling only with both staging buffers full, one check event per
+packet at its last word, and one commit per accepted packet inside a pass. The agreement checker asserts
+that the active only moves forward, that FRESH only falls, and that every
+change of the active is an apply with a cause. Some checkers keep a reference
+copy (the jitter buffer's valid bits, the delay store's data and pointer,
+the coefficients the lane reads). Each checker starts after the first reset
+and checks only outside reset.
+The simulator logs a failed assertion and carries on, so each top-level test
+reads the log at its end and fails on any new checker message, or when the
+log is missing. The lane and jitter-buffer benches bind their units' checkers
+but do not read the log (see the known gaps).
+
+Random initial state and watchdog
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The simulator starts every register and memory of the top at a random
+two-state value drawn from the run's seed (``SIM_SEED``, 1 by default), and
+cocotb seeds each test from its module, its name and ``COCOTB_RANDOM_SEED``.
+The reset length is drawn from the test's seed. The BF cycle watchdog fails a
+test that runs past its own cycle bound, or that makes no microphone progress
+for 30,000 cycles while a stream still has samples to send. The unit benches
+use a plain cycle bound of 200,000 (jitter buffer) or 400,000 (lane) cycles.
+
+Test plan
+---------
+
+``test_bf_top`` runs on ``lntl_bf`` against the scripted peer.
+``test_bf_pair`` and ``test_bf_review`` run on the two-instance top, and the
+one-ear tests of ``test_bf_review`` use its left instance against the
+scripted peer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test
+     - What it covers
+   * - ``test_bf_top.reset_and_registers``
+     - reset value of every register against the model, unmapped reads, and
+       every read-write register written with random values (PSTRB clear)
+       and read back
+   * - ``test_bf_top.pslverr_cases``
+     - every refused access: unmapped addresses, writes to read-only
+       registers, DELAY out of range and while LINK_EN is set, TICK_COUNT
+       while LINK_EN is set, SIDE changed while LINK_EN is set, MODE 3 in
+       SETTINGS, COEF_DATA outside the three ranges (with COEF_ADDR still
+       moving on and wrapping), and a read of PROPOSE (zero, no PSLVERR)
+   * - ``test_bf_top.local_stream``
+     - the link off, with a random fixed beam, D = 64 and LEAD 0, bypass,
+       local and binaural (falling back to local) with ETA mixes, each
+       proposed once the one before has applied, the microphone stream at
+       random, in bursts and back to back, the output stalled at random, and
+       no packet sent
+   * - ``test_bf_top.link_lock``
+     - ACQUIRE, the snap and LOCKED against the scripted peer with jitter,
+       TX and output stalls, every TX word and the loop readback
+   * - ``test_bf_top.proposal_apply``
+     - the host's proposal applied at its frame T and IRQ_STATUS.APPLIED
+       cleared, then a peer proposal held and applied at the read position's
+       frame
+   * - ``test_bf_top.rx_classification``
+     - duplicates, a reordered packet, a gap, a late packet past the window,
+       a bad CRC, a short and a long packet, a bad version, a flipped bit,
+       two lost in a row and a duplicate behind the read position, with gaps
+       between RX words. The test fails if any class counter stays at zero.
+   * - ``test_bf_top.loss``
+     - binaural with adaptation and REDUNDANT set, one lost packet and then
+       two in a row, refilled where the copy can and concealed where it
+       cannot, against the model. The test fails if no copy refilled a slot.
+       Loss without the copy is part of ``rx_classification``.
+   * - ``test_bf_top.reset_mid_traffic``
+     - a reset with ticks, packets and host accesses in flight, a STATUS
+       read set up in the first cycle after reset and served within two
+       cycles of the walk's end, then the link brought up again
+   * - ``test_bf_top.walk_end`` (none, status, coef)
+     - microphone pairs offered back to back from the release of reset. With
+       no access the first transfer is taken in the first cycle after the
+       walk. An access set up in reset waits over the walk, and a waiting
+       COEF_DATA write goes ahead of the first tick.
+   * - ``test_bf_top.delay_limits`` (64, 255)
+     - D at both limits through the link and binaural output
+   * - ``test_bf_top.tick_count_wrap``
+     - TICK_COUNT written 400 ticks below 2^24, so the tick index and the
+       sequence number wrap while the link runs
+   * - ``test_bf_pair.lock_rate_offset`` (+250, -250 ppm)
+     - both ears at the reset loop gains with jitter of +-1 tick, and theta
+       and epsilon read back bit-exact. At +250 ppm ACQ_COUNT keeps its reset
+       value of 96 and LOCKED must come within 256 frames of the first
+       packet. At -250 ppm ACQ_COUNT is 4 to keep the run short. The
+       alignment error is logged but not held to its target (see the known
+       gaps).
+   * - ``test_bf_pair.agreement_no_loss``
+     - a proposal applied on both ears on the same audio frame T
+   * - ``test_bf_pair.agreement_after_loss``
+     - a proposal whose packets fade both ways, then both ears on the same
+       active settings within 2 frames of the first packet through
+   * - ``test_bf_pair.silence_reacquire``
+     - both directions silent for longer than LINK_TIMEOUT, LOST once on
+       each ear, then LOCKED again
+   * - ``test_bf_pair.peer_reset``
+     - the right ear reset while locked, one restart confirmed by the left
+       ear, both locked again, the left output in order throughout
+   * - ``test_bf_pair.duplicate_reorder_burst``
+     - ten frames of duplicates and reordered packets both ways
+   * - ``test_bf_pair.rx_back_to_back``
+     - deliveries held and released together, so both staging buffers fill
+       and RX TREADY falls. The test fails if it never does.
+   * - ``test_bf_pair.tx_stall_frame_boundary``
+     - the left TX port held in the middle of a packet across two frame
+       boundaries, so that a waiting packet is replaced and the right ear
+       sees the gap
+   * - ``test_bf_review.b1_propose_after_peer_reset`` (propose first, packet
+       first)
+     - review row B1: a PROPOSE right after a reset of the right ear, before
+       and after its first left packet, ends with both ears on the new
+       settings under a new epoch
+   * - ``test_bf_review.b2_loss_with_redundancy``
+     - review row B2: the same run twice from reset, once with one packet
+       dropped, with REDUNDANT set, fixed latency and equal tick periods. No
+       output sample may differ.
+   * - ``test_bf_review.b3_propose_refused``
+     - review row B3: PROPOSE refused while a PROPOSE is held, while the own
+       pending is held and while a peer pending is held, and accepted again
+       after the apply
+   * - ``test_bf_review.b3_crossing_proposals``
+     - review row B3: both hosts propose in one frame with one counter, the
+       left proposal wins on both ears on the same frame, and the right ear
+       sets PROPOSAL_LOST
+   * - ``test_bf_review.b4_fade_and_restart``
+     - review row B4: a 20-frame fade while locked with LINK_TIMEOUT 32
+       keeps LOCKED in every tick with no restart, then a real restart of the
+       peer is confirmed
+   * - ``test_bf_review.b5_duplicates_and_retries``
+     - review row B5: a duplicate 16 ticks after its original, three in a
+       row, and two packets delayed by 16 ticks, with the alignment error held
+       to 0.1 tick RMS and 0.5 tick peak over every locked tick
+   * - ``test_bf_review.murphi_reset_while_pending`` (propose first, packet
+       first)
+     - the first counterexample of the messages model, replayed: the right
+       ear resets while the left holds its pending, and its PROPOSE is held
+       until an echo of its new life, then issued above the left counter
+   * - ``test_bf_review.murphi_second_propose_refused``
+     - the second counterexample: a second PROPOSE while P1 is pending gets
+       PSLVERR, and both ears apply P1 on frame T
+   * - ``test_bf_review.murphi_fresh_overtaken``
+     - the failure of the first fresh-flag restart rule, replayed: a fresh
+       packet overtaken by a non-fresh one is not a restart candidate
+   * - ``test_bf_lane`` (eight tests)
+     - the lane with the delay store, the histories and the coefficient
+       store, each result formed again from the rules module: the fixed beam
+       with random coefficients and at -2.0 and the Q2.14 maximum against
+       full scale, every resampler phase and v past its limits, 64-tap update
+       and filter with shifts of both signs and leaks, both Q2.30 limits and
+       the Q2.16 rounding edge, a whole pass with invalid b entering and
+       leaving, every coefficient address with errors and sign extension, and
+       the delay store at D = 64, 255 and between across the pointer wrap
+   * - ``test_bf_jbuf`` (four tests)
+     - the jitter buffer against a slot model every cycle: random commits,
+       frees, reads and clears from a random start, runs without clears that
+       free every slot in turn, the window walking twice around the buffer
+       and across the tick wrap, and a reset in mid-run
+   * - ``test_bf_rules``, ``test_bf_model``, ``test_bf_link``
+     - the rules, the model and the link model (see above)
+   * - ``make bf-accuracy``
+     - noise reduction, packet loss and synchronization at model level (see
+       below)
+   * - ``make model``
+     - the Murphi models (see below), outside CI
+
+We ran the two unit benches and the three top-level modules through their
+make targets once, with both seeds at 1, and every case passed. The worst
+pass over all the modules was 155 cycles from a transfer to its output beat,
+against the bound of 256. The logs held no checker message.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Module
+     - Cases passed
+     - Figures logged
+   * - ``test_bf_lane``
+     - 8 of 8
+     -
+   * - ``test_bf_jbuf``
+     - 4 of 4
+     -
+   * - ``test_bf_top``
+     - 14 of 14
+     - worst pass 153 cycles, LOCKED at tick 593 in ``link_lock``
+   * - ``test_bf_pair``
+     - 9 of 9
+     - LOCKED 97.0 frames after the first packet at +250 ppm and the reset
+       ACQ_COUNT. Both ears applied the proposal on frame 21. After the
+       fade the right ear applied 232 cycles after the first packet through.
+       Both staging buffers were full with a word offered in 44 cycles.
+       Worst pass 155 cycles.
+   * - ``test_bf_review``
+     - 11 of 11
+     - B2 changed no sample of 1,250, with 2 refills and nothing concealed.
+       B5 gave 0.013 tick RMS and 0.027 tick peak over 708 locked ticks,
+       with 2 outliers.
+
+The specification's corners below are reached by a test of the block, by the
+model's own tests only, or not yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Corner
+     - Where
+   * - fixed-beam coefficient of -2.0 and the 37-bit worst case of the sum
+     - lane bench, rules tests
+   * - coefficient at the Q2.16 rounding edge, updates into both Q2.30 limits
+     - lane bench
+   * - D = 64 and D = 255
+     - ``delay_limits``, lane bench
+   * - tick index and sequence number wrap
+     - ``tick_count_wrap``
+   * - a transfer in the first cycle after the walk, an access waiting over
+       it, a COEF_DATA write going ahead of the first tick
+     - ``walk_end``, ``reset_mid_traffic``
+   * - every refused access, and a read of PROPOSE
+     - ``pslverr_cases``
+   * - both staging buffers full
+     - ``rx_back_to_back``
+   * - a TX packet due while another waits
+     - ``tx_stall_frame_boundary``
+   * - restart candidates, a confirmed restart, a long fade, a fresh packet
+       overtaken
+     - ``b4_fade_and_restart``, ``peer_reset``, ``murphi_fresh_overtaken``
+   * - PROPOSE held, refused and crossing, PROPOSAL_LOST
+     - ``b1``, ``b3`` and ``murphi`` tests
+   * - LINK_TIMEOUT ending a lock
+     - ``silence_reacquire``
+   * - PROPOSE refused 2^13 counters ahead of the peer, a held PROPOSE
+       issued after LINK_TIMEOUT, equal epochs with other settings
+       (EPOCH_CONFLICTS), D_MISMATCH
+     - model tests only
+   * - the delay store read after a TICK_COUNT write in mid-stream
+     - model tests only. The top-level tests write TICK_COUNT before the
+       first tick.
+   * - the fourth outlier in a row making LOST
+     - not yet. ``b5_duplicates_and_retries`` logs OUTLIERS but does not
+       force a run of four.
+   * - a register write or a TICK_COUNT write completing in the cycle of a
+       transfer
+     - not yet. APB timing is random against the ticks, but no test aims at
+       the cycle or asserts that it was reached.
+   * - a packet whose last word arrives in the cycle of a transfer
+     - not yet, beyond random timing
+   * - an accepted packet and the LINK_TIMEOUT expiry at the same frame start
+     - not yet
+   * - a COEF_DATA access waiting at the end of a pass with a transfer
+       offered
+     - only at the end of the clear walk (``walk_end``)
+   * - a peer proposal, the release of a held PROPOSE and an apply point in
+       one pass
+     - not yet
+   * - an interrupt event and a write of 1 to its bit in one cycle
+     - not yet
+   * - LINK_EN cleared with a TX packet waiting or in progress
+     - not yet
+   * - MODE 3 in a peer packet's settings
+     - not yet
+   * - epoch counter wrap
+     - messages model only
+   * - LEAK_SHIFT in the running block, and a crossfade cut short
+     - lane bench for the leak. Neither is set up by a top-level test.
+   * - c saturated at 65,535
+     - a cover point in the stream unit's checker only, and coverage is not
+       measured yet
+
+Protocol models
+---------------
+
+``make model`` runs ``dv/murphi/run_models.sh``, which builds each model with
+rumur and one verifier thread and gives each 300 s. A model passes only when
+its log reports completion with no error. A time-out, a build failure, an
+error, a deadlock or a missing report fails the target. It runs outside CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Model
+     - Sizes
+     - Leaves out
+   * - messages (``bf_messages.m``)
+     - epochs of 3 bits (a 2-bit counter), sequence numbers and T of 3 bits,
+       settings of 1 bit, two packets in flight each way, LEAD of 5 frames,
+       at most 2 PROPOSE writes and 1 reset per trace, two start states (both
+       sides out of reset, or both running and agreed next to the epoch wrap)
+     - the clock rate offset, LINK_TIMEOUT ending a lock (only the release of
+       a held PROPOSE is kept), the outlier path, packets older than one
+       frame, packets of a side's previous life arriving after its reset,
+       and false echo matches
+   * - pipeline (``bf_pipeline.m``)
+     - epochs of 3 bits, an 8-slot buffer with 2-slot frames, a 2-tap read
+       window, read position steps of 0 to 2, remote ticks of 4 bits
+     - the payload data, the CRC, the staging buffers and the cycle timing
+       inside the RX parser
+
+The messages model asserts that no epoch goes back, that every apply and
+every proposal moves forward, that one epoch carries one setting unless it
+was issued blind, that no fade or reordering is taken for a restart, and that
+the ears switch on the same frame with no loss. Its invariants are "pending
+newer than active", "one setting per epoch" and "ears agree after a packet
+each way" (the last one with epochs issued blind exempt). The pipeline model
+checks the single-cycle order of the agreement unit (apply, then adoption,
+then PROPOSE) against the sequential order, and the jitter buffer's slot
+rules: no invalid slot read as valid, no pass read meeting a payload write,
+no unread slot overwritten, no write behind the read window, and every valid
+slot holding a tick ahead of the read window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 18 44
+
+   * - Model
+     - States
+     - Time
+     - Result
+   * - pipeline
+     - 50,888
+     - 43 s (62 s through the script)
+     - no error, no deadlock
+   * - messages, as committed
+     - 10.1 million explored, 3.9 million queued
+     - cut at 600 s
+     - no error in the part explored, so unmet
+   * - messages, no duplicates, running start only
+     - 7.8 million
+     - 471 s
+     - fails "ears agree after a packet each way" in 18 steps
+   * - messages, one packet each way, no duplicates, running start only
+     - 4.3 million
+     - 212 s
+     - fails with the same 18-step trace
+
+The runs were made on one core each of a shared machine under load. We ran
+``dv/murphi/run_models.sh``, which ``make model`` runs, once more on the
+committed models. The pipeline model passed with 50,888 states in 50 s. The
+messages model gave no result within 300 s, with 5.3 million states explored
+and 2.2 million queued, and the script exited 1. The messages model does not
+finish within its limit, so ``make model`` fails on it and the check is
+unmet. The two smaller configurations found a trace that is also reachable
+in the committed one. Both ears run agreed at epoch 7, and
+the right ear proposes epoch 0 (the 2-bit counter wraps), which the left
+takes as pending. The right ear resets, takes active 7 from a stale left
+packet because it is fresh, and the left applies 0 and then issues epoch 3.
+Epochs 3 and 7 stand exactly half the space apart, so the right ear keeps 7,
+and a packet has passed each way with the ears on 3 and 7. At 2-bit counters
+a gap of two counters is half the space, so the trace is partly an artifact
+of the width. It still shows that the peer counter is not a safe lower bound
+after a peer reset, and that an own proposal can be dropped by the order
+rules without PROPOSAL_LOST. The model must be rerun at 3-bit counters, which
+needs a further cut of its state, before this is closed.
+
+The pipeline model checks the jitter buffer as the model notes first framed
+it: the payload commit runs between passes and holds a microphone transfer,
+the main frame is written whole or not at all, and each refilled slot counts.
+The specification and the RTL differ from that. The commit runs inside the
+pass after the slots are freed, the main frame is written into its invalid
+slots only, and RX_REFILLED counts packets. The pipeline model's result
+therefore does not carry over to the buffer as built. The slot rules of the
+RTL are checked by the jitter-buffer bench and its checker in simulation.
+
+Each check was also run with one rule removed, as a deliberate test bug in a
+copy outside the repository, to see that the model catches it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 10 30
+
+   * - Deliberate test bug
+     - Model
+     - Steps
+     - Error found
+   * - PROPOSE issued at once after reset (the B1 hold removed)
+     - messages
+     - 5
+     - "one setting per epoch"
+   * - PROPOSE accepted while a pending is held (the B3 refusal removed),
+       2-bit counters
+     - messages
+     - 2
+     - "pending newer than active"
+   * - the same, 3-bit counters
+     - messages
+     - 8
+     - "ears switched on different frames without loss"
+   * - slot free placed before the payload write
+     - pipeline
+     - 2
+     - "valid slots hold ticks ahead of the read window"
+   * - PROPOSE refused on the start-of-cycle pending
+     - pipeline
+     - 1
+     - "single-cycle update differs from apply, adopt, propose"
+   * - main payload written over valid slots
+     - pipeline
+     - 3
+     - "unread slot overwritten"
+   * - main payload without the read-window check
+     - pipeline
+     - 1
+     - "payload written behind the read window"
+
+Two counterexamples found this way are replayed on the RTL with the rule in
+place, by two instances on the pair top.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Rule removed
+     - Wrong outcome without it
+     - Test, and what it expects
+   * - PROPOSE held until confirmed
+     - the right ear resets and proposes S1 at once, and issues the epoch
+       that the left holds with S0 again
+     - ``murphi_reset_while_pending``, both orders of arrival. The PROPOSE
+       is held until a left packet echoes a right packet since the reset,
+       and both ears end on S1 under a new epoch.
+   * - PSLVERR while a pending is held
+     - P2 replaces P1 on the right only, and the left applies P1 at once and
+       holds P2, so the ears differ with no packet lost
+     - ``murphi_second_propose_refused``. The second PROPOSE gets PSLVERR,
+       and both ears apply P1 on frame T.
+
+``murphi_fresh_overtaken`` replays the failure that the model found in the
+first form of the fresh-flag restart rule, which took a fresh packet
+overtaken by a non-fresh one for a restart. No RTL test replays the 18-step
+trace above.
+
+What the models do not check:
+
+- no liveness property ("the ears eventually agree"), only deadlock and the
+  invariants,
+- a packet of a side's previous life delivered after it was confirmed and
+  issued a new epoch, which the equal-epoch repair would then flip back and
+  forth,
+- a false echo match, where a stale echo's sequence number equals one sent
+  since the reset.
+
+Accuracy run
+------------
+
+``make bf-accuracy`` runs ``dv/model/bf_accuracy.py``. It joins two
+fixed-point models with the link model at 33,312 cycles a tick (TICK_RECIP
+504), runs the float64 model on the same scene, prints every figure against
+its target, and exits 1 on any miss, missing figure, NaN or crashed run. A
+miss whose figure name is listed in ``dv/known_issues.txt`` is printed as a
+known issue and does not fail a full run. A partial run (``--only``) always
+fails. ``BF_ACCURACY_JOBS`` limits the worker processes to at most six.
+
+Every register is at its reset value except CTRL, TICK_COUNT and the beam
+coefficients. A packet is offered 120 cycles after the transfer of its
+frame's last tick. The left host proposes binaural mode with ADAPT and
+MU_SHIFT 4 once both ears are LOCKED, and it applies after LEAD frames.
+
+- Noise reduction runs the 4 s scene at 2 ms each way with jitter of +-1
+  tick, D = 128 and ETA 0. The two ears tick together, and the right ear
+  starts at TICK_COUNT 291, so the true offset is a whole number of ticks.
+  The talker and the noise each pass through the fixed-point run's own read
+  positions, the resampler table and the filter coefficients of every tick.
+  The output less the sum of the two shadow outputs must lie 30 dB below the
+  output, which checks the shadow filters. The improvement is the output SNR
+  over the last second less the SNR of the ear's own front microphone over
+  the same sound, D ticks earlier.
+- Packet loss drops the right ear's packet with sequence number 1400 on its
+  way to the left (near) ear. With REDUNDANT set, both ears' outputs are
+  compared sample by sample with the same run without the drop. Without it,
+  the SNR improvement over the 4,096 ticks from the left ear's first tick
+  after the packet's nominal due time is reported, next to the same ticks of
+  the lossless run.
+- Synchronization runs 800 frames at +250 and -250 ppm (the right crystal
+  against the left) and 0.5 and 4 ms, with jitter of +-1 tick, silent
+  microphones and local mode. The right ear starts 0.37 ticks after the left.
+  Lock is counted from the pass that takes an ear's first packet, and the
+  alignment error (theta less the true offset of the two tick counters at
+  each local transfer) from the first LOCKED tick to the end of the run. The
+  run length was fixed before the first result.
+
+The measured column comes from ``make bf-accuracy`` on six processes. Two
+runs on different states of the model gave the same figures, in 67 s and
+48 s of wall time and 74 and 78 CPU-seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 26 14
+
+   * - Figure
+     - Target
+     - Measured
+     - Result
+   * - SNR improvement, fixed point, left (near) ear
+     - at least 10 dB
+     - 16.34 dB
+     - met
+   * - SNR improvement, fixed point, right (far) ear
+     - at least 6 dB
+     - 9.05 dB
+     - met
+   * - SNR improvement, float64, left and right
+     - none
+     - 16.54 dB, 10.55 dB
+     - reported
+   * - fixed point less float64, left
+     - within 0.5 dB
+     - 0.20 dB
+     - met
+   * - fixed point less float64, right
+     - within 0.5 dB
+     - 1.50 dB
+     - missed
+   * - output less shadow sum, each ear
+     - at most -30 dB (check)
+     - -55.6 dB
+     - met
+   * - output samples changed by one lost packet with REDUNDANT, left and
+       right
+     - 0
+     - 5,637 and 2,493
+     - missed
+   * - RX_LOST_FRAMES and the RX_REFILLED increase, left, REDUNDANT set
+     - 1 and 1 (check)
+     - 1 and 1
+     - met
+   * - SNR improvement over 4,096 ticks after one lost packet without
+       REDUNDANT, left and right
+     - none
+     - 13.83 dB (15.84 dB without the loss), 8.75 dB (8.75 dB)
+     - reported
+   * - CONCEALED after that loss, left
+     - none
+     - 39
+     - reported
+   * - frames from the first packet to LOCKED, every case and ear
+     - at most 256
+     - 96.9 to 99.0
+     - met
+   * - alignment error RMS, every case and ear but one
+     - at most 0.1 tick
+     - 0.063 to 0.089 tick
+     - met
+   * - alignment error RMS, +250 ppm and 4 ms, right ear
+     - at most 0.1 tick
+     - 0.107 tick (mean -0.066 tick)
+     - missed
+   * - alignment error peak, every case and ear
+     - at most 0.5 tick
+     - 0.151 to 0.347 tick
+     - met
+   * - ticks out of LOCKED after the lock, every case and ear
+     - 0
+     - 0
+     - met
+
+The misses, as far as diagnostic runs of the model outside the repository
+explain them:
+
+- The far ear's fixed-point result is 1.5 dB below the float64 model while it
+  clears its own 6 dB target. A float64 filter fed with the fixed-point run's
+  own read positions and the resampler table gives the same 9.05 dB, so
+  quantization costs nothing measurable there. The resampler at the exact
+  position gives 9.77 dB, and the loop's alignment jitter (0.07 tick RMS at
+  the read position) costs the rest. The float64 model has ideal alignment
+  and no resampler, so the target compares against an ear that the design
+  cannot reach.
+- The redundant copy does refill the lost frame (CONCEALED stays 0), but the
+  lost packet also carries timestamps. Without its measurement theta differs
+  from the pass that would have taken it, then the left resampler's phase,
+  and the left output 32 ticks after the due time. The right ear follows 61
+  ticks after it through the echo fields. The same pair of runs without
+  jitter changes no output sample and no theta on either ear, which is what
+  ``b2_loss_with_redundancy`` checks on the RTL. The target cannot hold with
+  jitter while the loop takes every packet.
+- The RMS miss at +250 ppm and 4 ms on the right ear comes with a mean of
+  -0.066 tick, the lag of a loop whose measurements are a frame plus the
+  latency old while the offset drifts. The first 256 frames after the lock
+  are the worst, and 800 frames include them.
+
+The four misses are listed in ``dv/known_issues.txt`` under their figure
+names (``bf_accuracy.match_right``, ``bf_accuracy.loss_redundant_left``,
+``bf_accuracy.loss_redundant_right`` and
+``bf_accuracy.sync_p250_4.0ms_right.rms``). A second full run with them
+listed printed the same figures, reported the four as known issues and exited
+0.
+
+The synchronization runs use one seed each and silent microphones, and rate
+offsets and latencies between the corners are not run. The loss runs drop
+one packet in one direction only (right to left).
+
+CI cost
+-------
+
+``make test-bf`` runs ``make bf-accuracy``, the two unit benches and the
+top-level modules. The model tests run in ``make test-model``, and ``make
+model`` and ``make bf-synth`` stay outside CI. The figures below are left to
+the CI measurement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Target
+     - Wall time
+     - CPU seconds
+   * - ``make bf-accuracy``
+     - TBD
+     - TBD
+   * - ``make test-bf-unit-lane``
+     - TBD
+     - TBD
+   * - ``make test-bf-unit-jbuf``
+     - TBD
+     - TBD
+   * - ``make test-bf-top-test_bf_top``
+     - TBD
+     - TBD
+   * - ``make test-bf-pair-test_bf_pair``
+     - TBD
+     - TBD
+   * - ``make test-bf-pair-test_bf_review``
+     - TBD
+     - TBD
+   * - model tests of Lintel-BF in ``make test-model``
+     - TBD
+     - TBD
+
+Known gaps
+----------
+
+- The model is not cycle-exact inside a pass, so reads that may meet a pass
+  are checked against a range, STATUS.BUSY only as clear between passes and
+  ``irq_o`` only at quiet points. Writes of the link and loop settings and
+  interrupt clears that meet a pass are not made by any test.
+- The loss target with REDUNDANT set is missed under jitter (5,637 and 2,493
+  changed samples), because the lost packet's timestamps are missing from
+  the loop.
+  It is met on the RTL only with a fixed latency and equal tick periods
+  (``b2_loss_with_redundancy``). The specification gives the target without
+  that condition.
+- The far ear misses the 0.5 dB match to float64 by 1.0 dB, and one
+  synchronization case misses 0.1 tick RMS by 0.007 tick.
+- The top-level pair tests log the alignment error over their short runs but
+  do not hold it to the target, because the first frames after the lock are
+  the loop's worst. In our run ``lock_rate_offset`` logged 0.217 tick RMS,
+  with a mean of 0.216 tick, over the 8 frames after the lock at +250 ppm,
+  and 0.155 tick RMS at -250 ppm. The specification samples the error at
+  every tick once LOCKED but does not fix the span of the RMS. Over the first
+  frames after the lock the error is 1.5 to 2.2 times the target, and the
+  model-level figure depends on its run of 800 frames. Only
+  ``b5_duplicates_and_retries`` holds the target on the RTL, against a
+  scripted peer with ACQ_COUNT 4.
+- The top-level tests tick every 260 cycles, not every 33,312, so the
+  fraction of the local time and the timestamps are exercised at a coarse
+  grain in the RTL. The model-level runs use the real period.
+- The messages model does not finish within its time limit, and smaller
+  configurations fail "ears agree after a packet each way". The pipeline
+  model checks a commit order and counting that the RTL does not use. No
+  model checks liveness, packets of a previous life or false echo matches.
+- The lane and jitter-buffer benches do not read the simulator log, so a
+  failed checker assertion there would be logged without failing the bench.
+  When we ran both benches through their make targets, all twelve tests
+  passed and the logs held no checker message.
+- No formal proof of any BF unit is written yet. The handshakes, FIFOs and
+  invariants are asserted in simulation only.
+- Line, branch and cover-point coverage of ``rtl/lntl_bf.f`` is not measured
+  yet. The checkers hold cover points, but no run reports them.
+- Rows 91 to 120 of ``dv/mutants/table.csv`` were drawn over
+  ``rtl/lntl_bf.f`` (``draw.py 15 15 91``). They are deliberate test bugs,
+  each to be applied to a copy. We have not run them, and this note records
+  no result for them.
+- The coefficients are not read back through the window at the end of the
+  top-level tests. They are compared only through z and the output, and
+  directly in the lane bench.
+- The corners marked "not yet" in the test plan are not reached on purpose
+  by any test.
+- The specification's bound on LEAD (LEAD x 32 + D at least twice 32 plus
+  the largest latency and jitter) gives 194 ticks at 4 ms, 1 tick of jitter
+  and D = 128. LEAD = 2, which the specification names for that case, covers
+  192, and the least LEAD that meets the bound is 3. The reset value of 8 and
+  the tests' value of 3 at their latencies meet it, and no test runs a
+  crossing at LEAD 2.
+- One run of ``test_bf_top.loss`` on an earlier state of the RX unit and its
+  checker reported ``a_commit_from_good`` three times (the jitter buffer
+  written from a packet that had not passed its checks), while every output,
+  TX word and read still matched the model. Later runs on the changed files,
+  ours included, gave no checker message. Which change removed it has not
+  been confirmed.
+- The elaboration check (``make elab-bf``) passes with three warnings of
+  array reads whose index can run past the end of the array, in the TX unit
+  (40 slot words), the RX unit (41 staging words) and the register block (20
+  counters). Such a read is undefined in simulation and in the netlist. No
+  test or checker shows whether those indices are reached.
+- The clock target names the slow and fast corners. ``make bf-synth``
+  synthesizes at the slow corner only, and there is no layout or gate-level
+  run of the block yet.
