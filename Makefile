@@ -218,7 +218,7 @@ BF_RTL_LIST := rtl/lntl_bf.f
 BF_MACRO_MODEL := dv/sim/fakeram7_256x32.sv
 BF_UNIT_BENCHES := lane jbuf
 BF_TOP_MODULES := test_bf_top
-BF_PAIR_MODULES := test_bf_pair test_bf_review
+BF_PAIR_MODULES := test_bf_pair test_bf_review test_bf_corners
 BF_PYTHONPATH := $(ROOT)/dv/bf:$(ROOT)/dv/tests/cases
 BF_REGRESS := $(addprefix regress-bf-top-,$(filter $(BF_TOP_MODULES),$(REGRESS_ONLY))) \
               $(addprefix regress-bf-pair-,$(filter $(BF_PAIR_MODULES),$(REGRESS_ONLY)))
