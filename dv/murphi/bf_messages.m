@@ -2,22 +2,25 @@
 
 -- SIZES
 const
-  COUNTER_BITS: 2;                            -- epoch counter width, 15 in the design
-  COUNTERS: 4;                                -- 2^COUNTER_BITS
-  EPOCHS: 8;                                  -- counter and side bit
-  HALF_EPOCHS: 4;
+  RUN: 0;                                     -- configuration, set by run_models.sh
+  COUNTER_BITS: 3;                            -- epoch counter width, 15 in the design
+  COUNTERS: 8;                                -- 2^COUNTER_BITS
+  EPOCHS: 16;                                 -- counter and side bit
+  HALF_EPOCHS: 8;
   FRAMES: 8;                                  -- 3-bit sequence numbers and apply frames
   HALF_FRAMES: 4;
   LEAD: 5;                                    -- frames from PROPOSE to the apply frame
   DUE_WINDOW: 3;                              -- an apply frame up to 2 frames past is due
-  LEAD_LIMIT: 1;                              -- counters a side may run ahead of the peer, a quarter
-  LINK_DEPTH: 2;
-  RESET_LIMIT: 1;                             -- resets of either side in one trace
-  PROPOSE_LIMIT: 2;                           -- PROPOSE writes of both hosts in one trace
-  RUNNING_EPOCH: 7;                           -- agreed epoch of the running start, next to the wrap
+  LEAD_LIMIT: 2;                              -- counters a side may run ahead of the peer, a quarter
+  LINK_DEPTH: 1;                              -- packets in flight each way
+  RESET_LIMIT: 1;                             -- resets in one trace
+  PROPOSE_LIMIT: 1;                           -- PROPOSE writes of each host in one trace
+  RUNNING_EPOCH: 15;                          -- agreed epoch of the running start, next to the wrap
   RESET_SHIFT: 4;                             -- frame count jump at a reset, when there is one
-  DUPLICATES: true;
-  FRESH_START: true;                          -- explore the start with both sides out of reset
+  RUNNING_START: RUN < 3;                     -- both sides agreed, else both out of reset
+  RESET_SIDE: RUN < 3 ? RUN : (RUN < 11 ? (RUN - 3) / 4 : 2);  -- side that may reset, 2 for none
+  RESET_JUMP: RUN < 3 | RUN = 11 ? 2 : ((RUN - 3) / 2) % 2;   -- 0 lined up, 1 jump, 2 either
+  FIRST_PROPOSER: RUN < 3 | RUN = 11 ? 2 : (RUN - 3) % 2;     -- the other host proposes only after it, 2 for either
   RIGHT: 0;
   LEFT: 1;
 
@@ -79,7 +82,7 @@ var
   peer_reset: array [Side] of boolean;        -- ghost, the peer reset since this side synced
   heard: array [Side] of boolean;             -- ghost, took a peer packet since the last reset
   resets: 0..RESET_LIMIT;
-  proposals: 0..PROPOSE_LIMIT;
+  proposals: array [Side] of 0..PROPOSE_LIMIT;
   clean: boolean;                             -- ghost, no packet lost and no reset since the start
 
 -- EPOCH ARITHMETIC
@@ -460,10 +463,10 @@ end;
 -- START
 -- Either both sides come out of reset, or the link runs and both sides agree
 -- on an epoch next to the wrap.
-ruleset running: boolean do
 startstate
+var running: boolean;
 begin
-  assume running | FRESH_START;
+  running := RUNNING_START;
   for s: Side do
     reset_side(s);
     if running then
@@ -488,9 +491,10 @@ begin
   endfor;
   clean := true;
   resets := 0;
-  proposals := 0;
+  for s: Side do
+    proposals[s] := 0;
+  endfor;
 end;
-endruleset;
 
 -- FRAME TICK
 rule "tick"
@@ -553,7 +557,7 @@ ruleset r: Side; i: Slot do
   end;
 
   rule "duplicate"
-    DUPLICATES & i < links[r].count & links[r].count < LINK_DEPTH
+    i < links[r].count & links[r].count < LINK_DEPTH
   ==>
   begin
     links[r].packets[links[r].count] := links[r].packets[i];
@@ -565,10 +569,11 @@ endruleset;
 ruleset s: Side; setting: Setting do
   rule "propose"
     !sides[s].has_pending & !sides[s].held & ahead_of_peer(s) < LEAD_LIMIT &
-    proposals < PROPOSE_LIMIT
+    proposals[s] < PROPOSE_LIMIT &
+    (FIRST_PROPOSER = 2 | s = FIRST_PROPOSER | proposals[1 - s] > 0)
   ==>
   begin
-    proposals := proposals + 1;
+    proposals[s] := proposals[s] + 1;
     if !sides[s].confirmed then
       sides[s].held := true;
       sides[s].held_setting := setting;
@@ -594,7 +599,7 @@ endruleset;
 -- either lines up with the old one or jumps by half the sequence space.
 ruleset s: Side; jump: boolean do
   rule "reset"
-    resets < RESET_LIMIT
+    resets < RESET_LIMIT & s = RESET_SIDE & (RESET_JUMP = 2 | jump = (RESET_JUMP = 1))
   ==>
   begin
     resets := resets + 1;

@@ -1,18 +1,26 @@
--- Agreement registers and jitter-buffer slots, cycle by cycle.
+-- Pass schedule of one instance, cycle by cycle.
 
 -- SIZES
 const
-  EPOCHS: 8;                                  -- 2-bit counter and side bit
-  HALF_EPOCHS: 4;
-  COUNTERS: 4;
+  RUN: 0;                                     -- configuration, set by run_models.sh
+  AGREEMENT: RUN = 0;                         -- packets carry agreement fields
+  PAYLOAD: RUN = 1;                           -- packets carry a frame for the jitter buffer
+  EPOCHS: 4;                                  -- 1-bit counter and side bit
+  HALF_EPOCHS: 2;
+  COUNTERS: 2;
   SELF: 1;                                    -- this instance is the left one
-  SLOTS: 8;                                   -- jitter buffer, 256 in the design
-  TICKS: 16;                                  -- remote tick index, twice the buffer
+  SLOTS: 4;                                   -- jitter buffer, 256 in the design
+  TICKS: 8;                                   -- remote tick index, twice the buffer
   FRAME_SLOTS: 2;                             -- 32 in the design
-  FRAMES: 8;
+  FRAMES: 4;
   TAPS: 2;                                    -- resampler window, 8 in the design
-  MAX_ADVANCE: 2;                             -- read position step per tick
-  NONE: 2*EPOCHS;
+  MAX_ADVANCE: 2;                             -- window base step per tick
+  STAGES: 2;                                  -- RX staging buffers
+  TICK_INPUTS: AGREEMENT ? 5 : 2;             -- none, or a transfer with apply and expiry
+  ANSWERS: PAYLOAD ? MAX_ADVANCE + 2 : 2;     -- none, or done with the window step
+  CONTENTS: AGREEMENT ? 2 * (EPOCHS + 1) : FRAMES * 2;
+  WRITE_CYCLES: PAYLOAD ? FRAME_SLOTS : 1;    -- commit cycles of a frame
+  READ_CYCLES: PAYLOAD ? TAPS : 1;            -- datapath read cycles
 
 type
   Epoch: 0..EPOCHS-1;
@@ -20,6 +28,11 @@ type
   Slot: 0..SLOTS-1;
   Tick: 0..TICKS-1;
   Frame: 0..FRAMES-1;
+  Stage: 0..STAGES-1;
+  Advance: 0..MAX_ADVANCE;
+
+  Phase: enum { Idle, Step, Packets, Check, Agree, Read };
+  RxStep: enum { RxIdle, RxClassify, RxAdopt, RxMain, RxCopy };
 
   Hold: record
     epoch: Epoch;
@@ -30,28 +43,55 @@ type
     active: Hold;
     has_pending: boolean;
     pending: Hold;
+    confirmed: boolean;
+    held: boolean;                            -- PROPOSE waiting for confirmation
+    held_setting: Setting;
+    lost: boolean;                            -- PROPOSAL_LOST
   end;
 
-  PeerFields: record
-    fresh: boolean;
-    active: Hold;
+  Packet: record
+    frame: Frame;
+    copy: boolean;                            -- carries the frame before as well
     has_pending: boolean;
     pending: Hold;
+    confirms: boolean;                        -- echoes a packet sent since this side's reset
+  end;
+
+  Staged: record
+    full: boolean;
+    eligible: boolean;                        -- last word taken before the transfer of the running pass
+    packet: Packet;
+    committed: boolean;                       -- ghost, processed since it was taken
+    earlier: boolean;                         -- ghost, taken before the other buffer's packet
   end;
 
 var
-  part: 0..1;                                 -- 0 checks the agreement, 1 the buffer
-  agree: Agreement;
+  -- Pass sequencer
+  phase: Phase;
+  read_tap: 0..TAPS-1;
+  tick_apply: boolean;                        -- apply point due in this tick
+  tick_timeout: boolean;                      -- LINK_TIMEOUT frame start in this tick
 
+  -- RX
+  stage: array [Stage] of Staged;
+  oldest: Stage;                              -- buffer holding the earlier packet
+  rx_step: RxStep;
+  rx_buffer: Stage;
+  commit_slot: 0..FRAME_SLOTS-1;
+  commit_main: boolean;                       -- main frame lies wholly in the write window
+
+  -- Jitter buffer
+  window: Tick;                               -- W, the window base
   valid: array [Slot] of boolean;
   tag: array [Slot] of Tick;                  -- ghost, remote tick held by the slot
-  read_position: Tick;                        -- oldest tick the next pass reads
-  pass_step: 0..TAPS;                         -- 0 when no pass runs
-  commit_busy: boolean;
-  commit_step: 0..2*FRAME_SLOTS-1;
-  commit_frame: Frame;
-  commit_main: boolean;                       -- main payload passed its checks
-  commit_copy: boolean;                       -- packet carries the previous frame
+  read: array [Slot] of boolean;              -- ghost, read by the running pass
+
+  -- Agreement and APB
+  agree: Agreement;
+  propose_wait: boolean;                      -- PROPOSE write with PREADY low
+  propose_setting: Setting;
+  reference: Agreement;                       -- ghost, the sequential order
+  reference_refused: boolean;                 -- ghost
 
 -- EPOCH ARITHMETIC
 function newer(a: Epoch; b: Epoch): boolean;
@@ -71,46 +111,30 @@ begin
   return e % 2;
 end;
 
-function next_epoch(e: Epoch): Epoch;
+-- AGREEMENT RULES
+procedure issue(var a: Agreement; setting: Setting);
 begin
-  return ((counter(e) + 1) % COUNTERS) * 2 + SELF;
+  a.has_pending := true;
+  a.pending.epoch := ((counter(a.active.epoch) + 1) % COUNTERS) * 2 + SELF;
+  a.pending.setting := setting;
 end;
 
--- SEQUENTIAL REFERENCE
--- One event at a time, as the messages model takes them.
-procedure ref_apply(var a: Agreement);
+procedure clear_pending(var a: Agreement);
 begin
-  if a.has_pending then
-    a.active := a.pending;
-    a.has_pending := false;
-    undefine a.pending;
-  endif;
+  a.has_pending := false;
+  undefine a.pending;
 end;
 
-procedure ref_adopt(var a: Agreement; p: PeerFields);
+procedure adopt(var a: Agreement; p: Packet);
 begin
-  if !p.fresh then
-    if p.active.epoch = a.active.epoch then
-      if p.active.setting != a.active.setting & owner(p.active.epoch) != SELF then
-        a.active.setting := p.active.setting;
-      endif;
-    elsif newer(p.active.epoch, a.active.epoch) &
-          (!a.has_pending | newer(p.active.epoch, a.pending.epoch)) then
-      a.active := p.active;
-      a.has_pending := false;
-      undefine a.pending;
-    elsif a.has_pending & p.active.epoch = a.pending.epoch then
-      if p.active.setting != a.pending.setting & owner(p.active.epoch) != SELF then
-        a.pending.setting := p.active.setting;
-      endif;
-    endif;
-  endif;
-
+  -- Peer pending
   if p.has_pending then
     if newer(p.pending.epoch, a.active.epoch) &
        (!a.has_pending | newer(p.pending.epoch, a.pending.epoch)) then
       if a.has_pending & counter(p.pending.epoch) != counter(a.pending.epoch) then
         a.active := a.pending;
+      elsif a.has_pending & owner(a.pending.epoch) = SELF then
+        a.lost := true;
       endif;
       a.has_pending := true;
       a.pending := p.pending;
@@ -120,115 +144,54 @@ begin
       endif;
     endif;
   endif;
+
+  -- Confirmation releases a held PROPOSE
+  if p.confirms then
+    a.confirmed := true;
+    if a.held then
+      if a.has_pending then
+        a.lost := true;
+      else
+        issue(a, a.held_setting);
+      endif;
+      a.held := false;
+      undefine a.held_setting;
+    endif;
+  endif;
 end;
 
-procedure ref_propose(var a: Agreement; setting: Setting; var refused: boolean);
+procedure agree_tick(var a: Agreement; timeout: boolean; apply: boolean);
 begin
-  refused := a.has_pending;
+  if a.held & timeout then
+    if !a.has_pending then
+      issue(a, a.held_setting);
+    endif;
+    a.held := false;
+    undefine a.held_setting;
+  endif;
+  if a.has_pending & apply then
+    a.active := a.pending;
+    clear_pending(a);
+  endif;
+end;
+
+procedure propose(var a: Agreement; setting: Setting; var refused: boolean);
+begin
+  refused := a.has_pending | a.held;
   if !refused then
-    a.has_pending := true;
-    a.pending.epoch := next_epoch(a.active.epoch);
-    a.pending.setting := setting;
-  endif;
-end;
-
--- SINGLE-CYCLE UPDATE
--- Every comparison is made against the registers as they stand at the start of
--- the cycle. The apply only decides which of them is used, so the compares do
--- not wait for the apply mux.
-procedure cycle_update(apply: boolean; adopt: boolean; p: PeerFields;
-                       propose: boolean; setting: Setting;
-                       var refused: boolean; var lost: boolean);
-var base_active: Hold;
-var base_pending: boolean;
-var peer_active_newer: boolean;
-var peer_active_same: boolean;
-var peer_active_is_pending: boolean;
-var peer_pending_newer: boolean;
-var peer_pending_same: boolean;
-var crossing: boolean;
-var next: Agreement;
-begin
-  -- Compares on the start-of-cycle registers
-  if apply & agree.has_pending then
-    base_active := agree.pending;
-    base_pending := false;
-  else
-    base_active := agree.active;
-    base_pending := agree.has_pending;
-  endif;
-
-  peer_active_same := p.active.epoch = base_active.epoch;
-  peer_active_newer := newer(p.active.epoch, base_active.epoch) &
-                       (!base_pending | newer(p.active.epoch, agree.pending.epoch));
-  peer_active_is_pending := base_pending & p.active.epoch = agree.pending.epoch;
-
-  next.active := base_active;
-  next.has_pending := base_pending;
-  if base_pending then
-    next.pending := agree.pending;
-  else
-    undefine next.pending;
-  endif;
-
-  -- Peer active
-  if adopt & !p.fresh then
-    if peer_active_same then
-      if p.active.setting != base_active.setting & owner(p.active.epoch) != SELF then
-        next.active.setting := p.active.setting;
-      endif;
-    elsif peer_active_newer then
-      next.active := p.active;
-      next.has_pending := false;
-      undefine next.pending;
-    elsif peer_active_is_pending then
-      if p.active.setting != agree.pending.setting & owner(p.active.epoch) != SELF then
-        next.pending.setting := p.active.setting;
-      endif;
+    if a.confirmed then
+      issue(a, setting);
+    else
+      a.held := true;
+      a.held_setting := setting;
     endif;
   endif;
-
-  -- Peer pending, compared with what the peer active left
-  lost := false;
-  if adopt & p.has_pending then
-    peer_pending_newer := newer(p.pending.epoch, next.active.epoch) &
-                          (!next.has_pending | newer(p.pending.epoch, next.pending.epoch));
-    peer_pending_same := next.has_pending & p.pending.epoch = next.pending.epoch;
-    if peer_pending_newer then
-      crossing := next.has_pending & counter(p.pending.epoch) = counter(next.pending.epoch);
-      if next.has_pending & !crossing then
-        next.active := next.pending;
-      endif;
-      if crossing & owner(next.pending.epoch) = SELF then
-        lost := true;
-      endif;
-      next.has_pending := true;
-      next.pending := p.pending;
-    elsif peer_pending_same then
-      if p.pending.setting != next.pending.setting & owner(p.pending.epoch) != SELF then
-        next.pending.setting := p.pending.setting;
-      endif;
-    endif;
-  endif;
-
-  -- PROPOSE sees the pending that adoption left
-  refused := false;
-  if propose then
-    refused := next.has_pending;
-    if !refused then
-      next.has_pending := true;
-      next.pending.epoch := next_epoch(next.active.epoch);
-      next.pending.setting := setting;
-    endif;
-  endif;
-
-  agree := next;
 end;
 
 -- JITTER BUFFER
-function ahead(t: Tick; base: Tick): boolean;
+function in_window(t: Tick): boolean;
 begin
-  return (t + TICKS - base) % TICKS < SLOTS;
+  return (t + TICKS - window) % TICKS < SLOTS;
 end;
 
 function frame_tick(f: Frame; k: 0..FRAME_SLOTS-1): Tick;
@@ -236,189 +199,321 @@ begin
   return (f * FRAME_SLOTS + k) % TICKS;
 end;
 
-function main_accepted(f: Frame): boolean;
-var ok: boolean;
+procedure write_slot(t: Tick);
 begin
-  ok := true;
-  for k: 0..FRAME_SLOTS-1 do
-    if !ahead(frame_tick(f, k), read_position) then ok := false; endif;
-    if valid[frame_tick(f, k) % SLOTS] then ok := false; endif;
-  endfor;
-  return ok;
+  assert !valid[t % SLOTS] "valid slot overwritten";
+  assert !read[t % SLOTS] "slot written after the pass read it";
+  valid[t % SLOTS] := true;
+  tag[t % SLOTS] := t;
+end;
+
+-- PACKET CONTENTS
+-- An agreement packet is numbered by the peer pending (none last), whose
+-- settings word is the reset value, and the echo. A payload packet is numbered
+-- by frame and copy.
+function decode(n: 0..CONTENTS-1): Packet;
+var p: Packet;
+var code: 0..EPOCHS;
+begin
+  p.frame := 0;
+  p.copy := false;
+  p.has_pending := false;
+  undefine p.pending;
+  p.confirms := false;
+  if PAYLOAD then
+    p.frame := n / 2;
+    p.copy := n % 2 = 1;
+  else
+    p.confirms := n % 2 = 1;
+    code := n / 2;
+    if code < EPOCHS then
+      p.has_pending := true;
+      p.pending.epoch := code;
+      p.pending.setting := 0;
+    endif;
+  endif;
+  return p;
 end;
 
 -- START
--- The two parts share no register, so each is explored from its own start
--- state and their state counts add rather than multiply.
-ruleset start_part: 0..1 do
 startstate
 begin
-  part := start_part;
+  phase := Idle;
+  read_tap := 0;
+  tick_apply := false;
+  tick_timeout := false;
+  for b: Stage do
+    stage[b].full := false;
+    stage[b].eligible := false;
+    undefine stage[b].packet;
+    stage[b].committed := false;
+    stage[b].earlier := false;
+  endfor;
+  oldest := 0;
+  rx_step := RxIdle;
+  rx_buffer := 0;
+  commit_slot := 0;
+  commit_main := false;
+  window := 0;
+  for s: Slot do
+    valid[s] := false;
+    undefine tag[s];
+    read[s] := false;
+  endfor;
   agree.active.epoch := 0;
   agree.active.setting := 0;
   agree.has_pending := false;
   undefine agree.pending;
-  for s: Slot do
-    valid[s] := false;
-    undefine tag[s];
-  endfor;
-  read_position := 0;
-  pass_step := 0;
-  commit_busy := false;
-  commit_step := 0;
-  undefine commit_frame;
-  commit_main := false;
-  commit_copy := false;
+  agree.confirmed := false;
+  agree.held := false;
+  undefine agree.held_setting;
+  agree.lost := false;
+  propose_wait := false;
+  undefine propose_setting;
+  reference := agree;
+  reference_refused := false;
 end;
-endruleset;
 
--- AGREEMENT CYCLE
--- The agreement registers and the buffer share no state, so their cycles are
--- separate rules. An accepted packet drives both in the same clock cycle.
--- Peer holds are numbered epoch * 2 + setting, and NONE stands for no packet
--- or no pending.
-ruleset apply_point: boolean; propose: 0..2; peer_fresh: boolean;
-        peer_active: 0..2*EPOCHS; peer_pending: 0..2*EPOCHS do
-  rule "agreement cycle"
-    part = 0 &
-    (!apply_point | agree.has_pending) &
-    (peer_active != NONE | (!peer_fresh & peer_pending = NONE)) &
-    (peer_pending = NONE | newer(peer_pending / 2, peer_active / 2)) &
-    (apply_point | peer_active != NONE | propose != 0)
+-- CLOCK CYCLE
+-- The inputs of one cycle are the ruleset parameters: a microphone transfer with
+-- the facts of its tick, the answer of the sync or agreement unit with the window
+-- step, the last word of an RX packet, and a PROPOSE write.
+ruleset tick: 0..TICK_INPUTS-1; answer: 0..ANSWERS-1; arrival: 0..CONTENTS; host: 0..2 do
+  rule "cycle"
+    (answer = 0 | phase = Step | phase = Agree) &
+    (answer <= 1 | phase = Step) &
+    (tick = 0 | (phase = Idle & !propose_wait)) &
+    (arrival = CONTENTS | !stage[0].full | !stage[1].full) &
+    (host = 0 | !propose_wait)
   ==>
-  var p: PeerFields;
-  var adopt: boolean;
-  var setting: Setting;
-  var reference: Agreement;
-  var refused: boolean;
-  var reference_refused: boolean;
-  var lost: boolean;
-  begin
-    adopt := peer_active != NONE;
-    p.fresh := peer_fresh;
-    if adopt then
-      p.active.epoch := peer_active / 2;
-      p.active.setting := peer_active % 2;
-    else
-      p.active.epoch := 0;
-      p.active.setting := 0;
-    endif;
-    p.has_pending := peer_pending != NONE;
-    if p.has_pending then
-      p.pending.epoch := peer_pending / 2;
-      p.pending.setting := peer_pending % 2;
-    else
-      undefine p.pending;
-    endif;
-    setting := (propose = 2) ? 1 : 0;
-
-    reference := agree;
-    if apply_point then ref_apply(reference); endif;
-    if adopt then ref_adopt(reference, p); endif;
-    reference_refused := false;
-    if propose != 0 then ref_propose(reference, setting, reference_refused); endif;
-
-    cycle_update(apply_point, adopt, p, propose != 0, setting, refused, lost);
-    assert agree = reference "single-cycle update differs from apply, adopt, propose";
-    assert refused = reference_refused "PSLVERR differs from the sequential order";
-    assert !agree.has_pending | newer(agree.pending.epoch, agree.active.epoch)
-      "pending not newer than active";
-  end;
-endruleset;
-
--- BUFFER CYCLE
--- The inputs of one cycle: a microphone transfer (tick) with its read position
--- step and an accepted packet's payload.
-ruleset tick_request: boolean; advance: 0..MAX_ADVANCE;
-        packet: boolean; frame: Frame; copy: boolean do
-  rule "buffer cycle"
-    part = 1 &
-    (advance = 0 | tick_request) &
-    (frame = 0 | packet) & (!copy | packet)
-  ==>
-  var tick: boolean;
-  var commit_start: boolean;
+  var mic: boolean;
+  var due: boolean;
+  var expiry: boolean;
+  var done: boolean;
+  var advance: Advance;
+  var arrive: boolean;
   var write: boolean;
-  var write_tick: Tick;
-  var read_tick: Tick;
+  var setting: Setting;
+  var waiting: boolean;
+  var start: boolean;
+  var ready: boolean;
+  var land: Stage;
+  var p: Packet;
+  var t: Tick;
+  var refused: boolean;
+  var next_phase: Phase;
   begin
-    -- Admission: a tick waits for a running pass, and for a commit unless it is
-    -- in its last write.
-    tick := tick_request & pass_step = 0 &
-            (!commit_busy | commit_step = (commit_copy ? 2*FRAME_SLOTS-1 : FRAME_SLOTS-1));
+    mic := tick != 0;
+    due := tick = 2 | tick = 4;
+    expiry := tick >= 3;
+    done := answer != 0;
+    advance := (answer = 0) ? 0 : answer - 1;
+    arrive := arrival != CONTENTS;
+    write := host != 0;
+    setting := (host = 2) ? 1 : 0;
+    waiting := propose_wait;
 
-    -- A commit starts only with no pass running and no tick in the same cycle.
-    commit_start := packet & !commit_busy & pass_step = 0 & !tick;
-    if commit_start then
-      commit_busy := true;
-      commit_step := 0;
-      commit_frame := frame;
-      commit_main := main_accepted(frame);
-      commit_copy := copy;
+    -- Start-of-cycle handshakes
+    start := mic & phase = Idle & !propose_wait;
+    ready := !stage[0].full | !stage[1].full;
+    land := stage[0].full ? 1 : 0;
+    next_phase := phase;
+
+    -- PROPOSE served between passes
+    if propose_wait & phase = Idle then
+      if AGREEMENT then
+        propose(agree, propose_setting, refused);
+        assert refused = reference_refused "PSLVERR differs from the sequential order";
+      endif;
+      propose_wait := false;
+      undefine propose_setting;
     endif;
 
-    -- Pass read
-    if pass_step > 0 then
-      read_tick := (read_position + pass_step - 1) % TICKS;
-      if valid[read_tick % SLOTS] then
-        assert tag[read_tick % SLOTS] = read_tick "invalid slot read as valid";
-      endif;
-      assert !commit_busy "pass read meets a payload write";
-      if pass_step = TAPS then
-        pass_step := 0;
-      else
-        pass_step := pass_step + 1;
-      endif;
-    endif;
+    -- PASS SEQUENCER
+    switch phase
+    case Idle:
+      if start then
+        for b: Stage do
+          stage[b].eligible := stage[b].full;
+        endfor;
+        for s: Slot do
+          read[s] := false;
+        endfor;
+        tick_apply := due;
+        tick_timeout := expiry;
+        next_phase := Step;
 
-    -- Payload write. The main frame is written whole or not at all, the previous
-    -- frame only into slots still invalid and ahead of the read window.
-    write := false;
-    if commit_busy then
-      if commit_step < FRAME_SLOTS then
-        write_tick := frame_tick(commit_frame, commit_step);
-        write := commit_main;
-      else
-        write_tick := frame_tick((commit_frame + FRAMES - 1) % FRAMES, commit_step - FRAME_SLOTS);
-        write := !valid[write_tick % SLOTS] & ahead(write_tick, read_position);
-      endif;
-      if write then
-        assert !valid[write_tick % SLOTS] "unread slot overwritten";
-        assert ahead(write_tick, read_position) "payload written behind the read window";
-        valid[write_tick % SLOTS] := true;
-        tag[write_tick % SLOTS] := write_tick;
-      endif;
-      if commit_step = (commit_copy ? 2*FRAME_SLOTS-1 : FRAME_SLOTS-1) then
-        commit_busy := false;
-        commit_step := 0;
-        undefine commit_frame;
-        commit_main := false;
-        commit_copy := false;
-      else
-        commit_step := commit_step + 1;
-      endif;
-    endif;
-
-    -- Slot free. A clear and a set of one slot in one cycle leave it clear.
-    if tick then
-      for k: 0..MAX_ADVANCE-1 do
-        if k < advance then
-          valid[(read_position + k) % SLOTS] := false;
+        -- The sequential order takes the whole pass at its transfer.
+        if AGREEMENT then
+          for k: Stage do
+            for b: Stage do
+              if stage[b].full & (k = 0) = (stage[b].earlier | !stage[1 - b].full) then
+                adopt(reference, stage[b].packet);
+              endif;
+            endfor;
+          endfor;
+          agree_tick(reference, expiry, due);
         endif;
+      endif;
+
+    case Step:
+      -- step_req is raised on entry, and the window moves with step_done.
+      if done then
+        for k: Advance do
+          if k < advance then
+            valid[(window + k) % SLOTS] := false;
+          endif;
+        endfor;
+        window := (window + advance) % TICKS;
+        next_phase := Packets;
+      endif;
+
+    case Packets:
+      switch rx_step
+      case RxIdle:
+        if stage[oldest].eligible then
+          rx_buffer := oldest;
+          rx_step := RxClassify;
+        elsif stage[1 - oldest].eligible then
+          rx_buffer := 1 - oldest;
+          rx_step := RxClassify;
+        else
+          next_phase := Check;
+        endif;
+
+      case RxClassify:
+        assert !stage[rx_buffer].committed "payload committed twice";
+        rx_step := RxAdopt;
+
+      case RxAdopt:
+        if AGREEMENT then
+          adopt(agree, stage[rx_buffer].packet);
+        endif;
+        commit_main := PAYLOAD;
+        for k: 0..FRAME_SLOTS-1 do
+          if !in_window(frame_tick(stage[rx_buffer].packet.frame, k)) then
+            commit_main := false;
+          endif;
+        endfor;
+        commit_slot := 0;
+        rx_step := RxMain;
+
+      case RxMain:
+        t := frame_tick(stage[rx_buffer].packet.frame, commit_slot);
+        if PAYLOAD & commit_main & !valid[t % SLOTS] then
+          write_slot(t);
+        endif;
+        if commit_slot < WRITE_CYCLES - 1 then
+          commit_slot := commit_slot + 1;
+        elsif stage[rx_buffer].packet.copy then
+          commit_slot := 0;
+          rx_step := RxCopy;
+        else
+          rx_step := RxIdle;
+        endif;
+
+      case RxCopy:
+        t := frame_tick((stage[rx_buffer].packet.frame + FRAMES - 1) % FRAMES, commit_slot);
+        if in_window(t) & !valid[t % SLOTS] then
+          write_slot(t);
+        endif;
+        if commit_slot < WRITE_CYCLES - 1 then
+          commit_slot := commit_slot + 1;
+        else
+          rx_step := RxIdle;
+        endif;
+      endswitch;
+
+      -- Release the buffer with its last commit cycle
+      if rx_step = RxIdle & next_phase = Packets then
+        stage[rx_buffer].committed := true;
+        stage[rx_buffer].full := false;
+        stage[rx_buffer].eligible := false;
+        stage[1 - rx_buffer].earlier := false;
+        oldest := 1 - rx_buffer;
+        commit_slot := 0;
+        commit_main := false;
+      endif;
+
+    case Check:
+      -- Silence count and LINK_TIMEOUT
+      for b: Stage do
+        assert !stage[b].eligible "staged packet left for a later pass";
       endfor;
-      read_position := (read_position + advance) % TICKS;
-      pass_step := 1;
+      next_phase := Agree;
+
+    case Agree:
+      -- tick_req is raised on entry: release of a held PROPOSE, then the apply point.
+      if done then
+        if AGREEMENT then
+          agree_tick(agree, tick_timeout, tick_apply);
+        endif;
+        tick_apply := false;
+        tick_timeout := false;
+        read_tap := 0;
+        next_phase := Read;
+      endif;
+
+    case Read:
+      t := (window + read_tap) % TICKS;
+      if valid[t % SLOTS] then
+        assert tag[t % SLOTS] = t "invalid slot read as valid";
+      endif;
+      read[t % SLOTS] := true;
+      if read_tap = READ_CYCLES - 1 then
+        read_tap := 0;
+        for s: Slot do
+          read[s] := false;
+        endfor;
+        next_phase := Idle;
+      else
+        read_tap := read_tap + 1;
+      endif;
+    endswitch;
+    phase := next_phase;
+
+    -- RX stream, TREADY low while both buffers are full
+    if arrive & ready then
+      p := decode(arrival);
+      if !stage[1 - land].full then
+        oldest := land;
+      endif;
+      stage[land].full := true;
+      stage[land].eligible := false;
+      stage[land].packet := p;
+      stage[land].committed := false;
+      stage[land].earlier := !stage[1 - land].full;
+      stage[1 - land].earlier := stage[1 - land].full;
     endif;
 
-    -- Ghost tags of the invalid slots carry no state
+    -- APB, one transfer at a time
+    if write & !waiting then
+      propose_wait := true;
+      propose_setting := setting;
+      if AGREEMENT then
+        propose(reference, setting, reference_refused);
+      endif;
+    endif;
+
+    -- Ghost tags of invalid slots carry no state
     for s: Slot do
       if !valid[s] then undefine tag[s]; endif;
     endfor;
+    if !stage[0].full | !stage[1].full then
+      stage[0].earlier := false;
+      stage[1].earlier := false;
+    endif;
+    if rx_step = RxIdle then
+      rx_buffer := 0;
+    endif;
   end;
 endruleset;
 
 -- PROPERTIES
-invariant "valid slots hold ticks ahead of the read window"
+invariant "valid slots hold ticks of the write window"
   forall s: Slot do
-    valid[s] -> (ahead(tag[s], read_position) & tag[s] % SLOTS = s)
+    valid[s] -> (in_window(tag[s]) & tag[s] % SLOTS = s)
   end;
+
+invariant "agreement registers as the sequential order gives"
+  (phase = Idle & !propose_wait) -> agree = reference;

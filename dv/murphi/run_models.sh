@@ -1,49 +1,88 @@
 #!/bin/sh
-# Usage: run_models.sh [BUILD_DIR]
+# Usage: run_models.sh [BUILD_DIR [MODEL:RUN ...]]
 set -u
 
 HERE=$(cd "$(dirname "$0")" && pwd)
 OUT=${1:-build/murphi}
 LIMIT=300
-MODELS="bf_messages bf_pipeline"
+WALL=1800
+
+# Each run is a model and the value of its RUN constant, or - for a model
+# without one.
+RUNS="bf_messages:0 bf_messages:1 bf_messages:2 bf_messages:3 bf_messages:4 bf_messages:5
+bf_messages:6 bf_messages:7 bf_messages:8 bf_messages:9 bf_messages:10 bf_messages:11
+bf_pipeline:0 bf_pipeline:1 bf_agree_cycle:-"
+if [ $# -gt 1 ]; then
+  shift
+  RUNS="$*"
+fi
 
 mkdir -p "$OUT" || exit 1
-for tool in rumur cc timeout; do
+for tool in rumur cc timeout sed /usr/bin/time; do
   command -v "$tool" > /dev/null || { echo "model: $tool not found"; exit 1; }
 done
 
 status=0
-for model in $MODELS; do
-  log="$OUT/$model.log"
+for run in $RUNS; do
+  model=${run%%:*}
+  config=${run#*:}
+  if [ "$config" = "-" ]; then
+    name=$model
+  else
+    name=$model.$config
+  fi
+  log="$OUT/$name.log"
+  src="$OUT/$name.m"
+
+  # CONFIGURE
+  if [ "$config" = "-" ]; then
+    cp "$HERE/$model.m" "$src" || { echo "model: $name: no model file"; status=1; continue; }
+  else
+    sed "s/^  RUN: 0;/  RUN: $config;/" "$HERE/$model.m" > "$src"
+    if ! grep -q "^  RUN: $config;" "$src"; then
+      echo "model: $name: RUN constant not found"
+      status=1
+      continue
+    fi
+  fi
 
   # GENERATE AND BUILD
-  if ! rumur --threads 1 --deadlock-detection stuck "$HERE/$model.m" -o "$OUT/$model.c" > "$log" 2>&1; then
-    echo "model: $model: rumur failed, see $log"
+  if ! rumur --threads 1 --deadlock-detection stuck "$src" -o "$OUT/$name.c" > "$log" 2>&1; then
+    echo "model: $name: rumur failed, see $log"
     status=1
     continue
   fi
-  if ! cc -O2 -mcx16 -o "$OUT/$model" "$OUT/$model.c" -lpthread >> "$log" 2>&1; then
-    echo "model: $model: compile failed, see $log"
+  if ! cc -O2 -mcx16 -o "$OUT/$name" "$OUT/$name.c" -lpthread >> "$log" 2>&1; then
+    echo "model: $name: compile failed, see $log"
     status=1
     continue
   fi
 
   # CHECK
-  timeout "$LIMIT" "$OUT/$model" >> "$log" 2>&1
+  # The limit is on CPU time, so that a loaded machine does not fail a run. The
+  # wall-clock time-out only catches a run that stops making progress.
+  cpu="$OUT/$name.cpu"
+  rm -f "$cpu"
+  timeout "$WALL" /usr/bin/time -f '%U %S' -o "$cpu" \
+    sh -c 'ulimit -t "$1" && exec "$2"' run "$LIMIT" "$OUT/$name" >> "$log" 2>&1
   rc=$?
-  summary=$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' "$log" | tail -n 1 | sed 's/^[[:space:]]*//')
+  seconds=$(tail -n 1 "$cpu" 2> /dev/null | awk '/^[0-9.]+ [0-9.]+$/ { printf "%.0f", $1 + $2 }')
+  summary=$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' "$log" | tail -n 1 | sed -e 's/^[[:space:]]*//' -e 's/\.$//')
   if [ "$rc" -eq 124 ]; then
-    echo "model: $model: no result within $LIMIT s"
+    echo "model: $name: no result within $WALL s of wall-clock time"
+    status=1
+  elif [ -z "$seconds" ] || [ "$seconds" -ge "$LIMIT" ]; then
+    echo "model: $name: no result within $LIMIT s of CPU time"
     status=1
   elif [ "$rc" -ne 0 ]; then
-    echo "model: $model: exit status $rc, see $log"
+    echo "model: $name: exit status $rc after $seconds s, see $log"
     grep -E 'failed|deadlock|error' "$log" | head -n 5
     status=1
   elif ! grep -q 'No error found' "$log" || [ -z "$summary" ]; then
-    echo "model: $model: no completion report, see $log"
+    echo "model: $name: no completion report, see $log"
     status=1
   else
-    echo "model: $model: pass, $summary"
+    echo "model: $name: pass, $summary, $seconds s CPU"
   fi
 done
 
