@@ -18,7 +18,7 @@ from bf_env import (
     seeded_pairs,
     tick_recip,
 )
-from bf_peer import FRAME_TICKS, RemoteClock, ScriptedPeer, decode, reserved_bits, serial_diff, valid_field_zeros
+from bf_peer import FRAME_TICKS, RemoteClock, ScriptedPeer, check, decode, reserved_bits, serial_diff, valid_field_zeros
 
 PERIOD = 260  # cycles a tick
 LATENCY_TICKS = 12  # one-way, 0.75 ms at 16 kHz
@@ -267,6 +267,56 @@ async def proposal_apply(dut):
     peer.active_epoch, peer.active_settings = peer.pending[0], peer.pending[1]
     peer.pending = None
     await finish(env, checks=(lambda: check_tx_packets(side, expect_redundant=False),))
+
+
+# PEER ACTIVE TAKEN LATE, THEN AN EPOCH CONFLICT
+@cocotb.test()
+async def peer_epoch_conflict(dut):
+    """Once the instance has left FRESH, the peer sends a newer active that it owns, which is applied at once
+    and counted in LATE_APPLIES. The peer then sends the same epoch with other settings, which the instance
+    takes at once as the non-owner and counts in EPOCH_CONFLICTS, and it stays out of FRESH."""
+    ticks = 420
+    env = await start(dut, bound_cycles=ticks * PERIOD + 200_000)
+    side = env.side
+    model = side.board.model
+    peer, _link = await link_up(env, 0x8A, ticks)
+
+    # out of FRESH from the peer's reset active
+    await env.wait_until(lambda: not model.fresh or side.ticks >= 150)
+    assert not model.fresh, f"model still FRESH after {side.ticks} ticks"
+    status = await quiet_read_state(env, side)
+    assert not status & regs.STATUS_FRESH, f"STATUS {status:#x} with FRESH after a non-fresh peer packet"
+    await side.write(regs.IRQ_STATUS, await side.read(regs.IRQ_STATUS))
+
+    # newer peer active
+    peer.active_epoch, peer.active_settings = (1 << 1) | 1, BINAURAL_ADAPT
+    await env.wait_until(lambda: model.counters["LATE_APPLIES"] or side.ticks >= 280)
+    assert model.active == (peer.active_epoch, peer.active_settings), "model did not take the newer peer active"
+    status = await quiet_read_state(env, side)
+    late_cycle = env.cycle_now()
+    assert not status & regs.STATUS_FRESH, f"STATUS {status:#x} with FRESH after a late apply"
+    assert await side.read(regs.LATE_APPLIES) == 1, "LATE_APPLIES not 1 after the newer peer active"
+    assert await side.read(regs.EPOCH_CONFLICTS) == 0, "EPOCH_CONFLICTS counted on a newer peer active"
+    irq = await side.read(regs.IRQ_STATUS)
+    assert irq & regs.IRQ_APPLIED, "IRQ_STATUS.APPLIED not set by the late apply"
+    await side.write(regs.IRQ_STATUS, irq)
+
+    # same epoch, other settings
+    peer.active_settings = 0x40 | 0x20 << regs.SET_ETA_SHIFT
+    await env.wait_until(lambda: model.counters["EPOCH_CONFLICTS"] or side.ticks >= 380)
+    assert model.active == (peer.active_epoch, peer.active_settings), "model did not take the owner's settings"
+    status = await quiet_read_state(env, side)
+    assert not status & regs.STATUS_FRESH, f"STATUS {status:#x} with FRESH after an epoch conflict"
+    assert await side.read(regs.EPOCH_CONFLICTS) == 1, "EPOCH_CONFLICTS not 1 after the conflicting peer active"
+    assert await side.read(regs.LATE_APPLIES) == 1, "LATE_APPLIES counted on an epoch conflict"
+    assert await side.read(regs.IRQ_STATUS) & regs.IRQ_APPLIED, "IRQ_STATUS.APPLIED not set by the conflict"
+
+    def fresh_after_late_apply():
+        for words, first, _offer in side.tx_packets:
+            if first >= late_cycle and not check(words) and decode(words).fresh:
+                side.board.error(f"TX packet {words[0] >> 16} at cycle {first}: FRESH after the late apply")
+
+    await finish(env, checks=(lambda: check_tx_packets(side, expect_redundant=False), fresh_after_late_apply))
 
 
 # RX CLASSIFICATION
