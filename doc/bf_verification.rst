@@ -383,9 +383,9 @@ Test plan
 ---------
 
 ``test_bf_top`` runs on ``lntl_bf`` against the scripted peer.
-``test_bf_pair`` and ``test_bf_review`` run on the two-instance top, and the
-one-ear tests of ``test_bf_review`` use its left instance against the
-scripted peer.
+``test_bf_pair``, ``test_bf_review`` and ``test_bf_corners`` run on the
+two-instance top, and the one-ear tests of the last two use its left
+instance against the scripted peer.
 
 .. list-table::
    :header-rows: 1
@@ -440,6 +440,10 @@ scripted peer.
    * - ``test_bf_top.tick_count_wrap``
      - TICK_COUNT written 400 ticks below 2^24, so the tick index and the
        sequence number wrap while the link runs
+   * - ``test_bf_top.peer_epoch_conflict``
+     - a newer peer active taken at once (LATE_APPLIES), then the same epoch
+       with other settings from the non-fresh owner (EPOCH_CONFLICTS), with
+       FRESH clear in STATUS and in every later TX packet
    * - ``test_bf_pair.lock_rate_offset`` (+250, -250 ppm)
      - both ears at the reset loop gains with jitter of +-1 tick, and theta
        and epsilon read back bit-exact. At +250 ppm ACQ_COUNT keeps its reset
@@ -503,6 +507,34 @@ scripted peer.
    * - ``test_bf_review.murphi_fresh_overtaken``
      - the failure of the first fresh-flag restart rule, replayed: a fresh
        packet overtaken by a non-fresh one is not a restart candidate
+   * - ``test_bf_corners.apply_frame_packet_lost``
+     - the packet of the apply frame lost in one direction, both ears on the
+       same active settings within 2 frames after a packet each way
+   * - ``test_bf_corners.two_lost_with_redundancy``
+     - two packets lost in a row with REDUNDANT: the first frame concealed,
+       the second refilled, RX_LOST_FRAMES, RX_REFILLED and CONCEALED
+   * - ``test_bf_corners.late_proposal_applied_on_arrival``
+     - a peer pending whose apply frame has passed, applied in the pass that
+       takes it
+   * - ``test_bf_corners.outlier_run_of_four``
+     - three outliers in a row keep LOCKED, the fourth makes LOST
+   * - ``test_bf_corners.timeout_met_by_packet``
+     - a packet complete one cycle before the transfer at the LINK_TIMEOUT
+       expiry prevents LOST, one ending in the transfer's cycle does not
+   * - ``test_bf_corners.link_off_with_waiting_packet``
+     - LINK_EN cleared with one packet in progress and one waiting: both sent,
+       the waiting one with PREV_VALID clear, none queued after
+   * - ``test_bf_corners.peer_mode_three_taken_as_local``
+     - MODE 3 in the peer's active and pending taken as local
+   * - ``test_bf_corners.leak_and_cut_fade``
+     - LEAK_SHIFT 3 in binaural mode with adaptation, and a crossfade cut
+       short by a second apply
+   * - ``test_bf_corners.irq_clear_meets_event``
+     - a write of 1 to IRQ_STATUS.D_MISMATCH swept over the cycles around its
+       event: the bit stays set when they meet
+   * - ``test_bf_corners.write_meets_tick``
+     - DELAY and DELTA writes completing in the cycle of a transfer, and a
+       COEF_DATA write aimed at one
    * - ``test_bf_lane`` (eight tests)
      - the lane with the delay store, the histories and the coefficient
        store, each result formed again from the rules module: the fixed beam
@@ -592,24 +624,26 @@ model's own tests only, or not yet.
      - ``b1``, ``b3`` and ``murphi`` tests
    * - LINK_TIMEOUT ending a lock
      - ``silence_reacquire``
+   * - equal epochs with other settings from a non-fresh peer after a late
+       apply (LATE_APPLIES, EPOCH_CONFLICTS, FRESH in the next packets)
+     - ``test_bf_top.peer_epoch_conflict``
    * - PROPOSE refused 2^13 counters ahead of the peer, a held PROPOSE
-       issued after LINK_TIMEOUT, equal epochs with other settings
-       (EPOCH_CONFLICTS), D_MISMATCH
+       issued after LINK_TIMEOUT
      - model tests only
+   * - D_MISMATCH
+     - ``test_bf_corners.irq_clear_meets_event``
    * - the delay store read after a TICK_COUNT write in mid-stream
      - model tests only. The top-level tests write TICK_COUNT before the
        first tick.
-   * - the fourth outlier in a row making LOST
-     - not yet. ``b5_duplicates_and_retries`` logs OUTLIERS but does not
-       force a run of four.
-   * - a register write or a TICK_COUNT write completing in the cycle of a
-       transfer
-     - not yet. APB timing is random against the ticks, but no test aims at
-       the cycle or asserts that it was reached.
-   * - a packet whose last word arrives in the cycle of a transfer
-     - not yet, beyond random timing
-   * - an accepted packet and the LINK_TIMEOUT expiry at the same frame start
-     - not yet
+   * - the fourth outlier in a row making LOST, and three not
+     - ``test_bf_corners.outlier_run_of_four``
+   * - a register write completing in the cycle of a transfer (DELAY and
+       DELTA), and a COEF_DATA write aimed at a transfer
+     - ``test_bf_corners.write_meets_tick``. A TICK_COUNT write in that
+       cycle is reached by the model's tests only.
+   * - a packet whose last word arrives one cycle before, or in the cycle
+       of, the transfer at the LINK_TIMEOUT expiry
+     - ``test_bf_corners.timeout_met_by_packet``
    * - a COEF_DATA access waiting at the end of a pass with a transfer
        offered
      - only at the end of the clear walk (``walk_end``)
@@ -617,15 +651,20 @@ model's own tests only, or not yet.
        one pass
      - not yet
    * - an interrupt event and a write of 1 to its bit in one cycle
-     - not yet
-   * - LINK_EN cleared with a TX packet waiting or in progress
-     - not yet
+     - ``test_bf_corners.irq_clear_meets_event``
+   * - LINK_EN cleared with a TX packet waiting and one in progress
+     - ``test_bf_corners.link_off_with_waiting_packet``
    * - MODE 3 in a peer packet's settings
-     - not yet
+     - ``test_bf_corners.peer_mode_three_taken_as_local``
+   * - a packet lost on the frame of an apply, two packets lost in a row
+       with REDUNDANT, a proposal arriving after its apply frame
+     - ``test_bf_corners.apply_frame_packet_lost``,
+       ``two_lost_with_redundancy``, ``late_proposal_applied_on_arrival``
    * - epoch counter wrap
      - messages model only
    * - LEAK_SHIFT in the running block, and a crossfade cut short
-     - lane bench for the leak. Neither is set up by a top-level test.
+     - ``test_bf_corners.leak_and_cut_fade``, and the lane bench for the
+       leak
    * - c saturated at 65,535
      - a cover point in the stream unit's checker only, and coverage is not
        measured yet
@@ -1030,20 +1069,20 @@ Known gaps
 - Line, branch and cover-point coverage of ``rtl/lntl_bf.f`` is not measured
   yet. The checkers hold cover points, but no run reports them.
 - Rows 91 to 120 of ``dv/mutants/table.csv`` were drawn over
-  ``rtl/lntl_bf.f`` (``draw.py 15 15 91``). They are deliberate test bugs,
-  each to be applied to a copy. We have not run them, and this note records
-  no result for them.
+  ``rtl/lntl_bf.f`` with ``draw.py 15 15 91`` and committed before any run.
+  They are deliberate test bugs, each applied to a copy. Each row was first
+  run against its whole module, and then names the one test that killed it
+  in the least time. 27 are killed (12 of them also by a checker
+  assertion), row 111 is waived as equivalent by reasoning (the table's
+  second and last waiver), and rows 108 and 118 survive every BF module and
+  stand open in the known issues. Rows 100 and 109 survived the first
+  modules and are killed by ``test_bf_top.peer_epoch_conflict``, written for
+  them.
 - The coefficients are not read back through the window at the end of the
   top-level tests. They are compared only through z and the output, and
   directly in the lane bench.
 - The corners marked "not yet" in the test plan are not reached on purpose
   by any test.
-- The specification's bound on LEAD (LEAD x 32 + D at least twice 32 plus
-  the largest latency and jitter) gives 194 ticks at 4 ms, 1 tick of jitter
-  and D = 128. LEAD = 2, which the specification names for that case, covers
-  192, and the least LEAD that meets the bound is 3. The reset value of 8 and
-  the tests' value of 3 at their latencies meet it, and no test runs a
-  crossing at LEAD 2.
 - One run of ``test_bf_top.loss`` on an earlier state of the RX unit and its
   checker reported ``a_commit_from_good`` three times (the jitter buffer
   written from a packet that had not passed its checks), while every output,
