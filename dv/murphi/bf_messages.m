@@ -17,10 +17,12 @@ const
   PROPOSE_LIMIT: 1;                           -- PROPOSE writes of each host in one trace
   RUNNING_EPOCH: 15;                          -- agreed epoch of the running start, next to the wrap
   RESET_SHIFT: 4;                             -- frame count jump at a reset, when there is one
-  RUNNING_START: RUN < 3;                     -- both sides agreed, else both out of reset
-  RESET_SIDE: RUN < 3 ? RUN : (RUN < 11 ? (RUN - 3) / 4 : 2);  -- side that may reset, 2 for none
-  RESET_JUMP: RUN < 3 | RUN = 11 ? 2 : ((RUN - 3) / 2) % 2;   -- 0 lined up, 1 jump, 2 either
-  FIRST_PROPOSER: RUN < 3 | RUN = 11 ? 2 : (RUN - 3) % 2;     -- the other host proposes only after it, 2 for either
+  BASE: RUN < 12 ? RUN : (RUN < 14 ? 3 : (RUN < 16 ? 7 : 8));  -- RUN 12 to 17 split RUN 3, 7 and 8
+  RUNNING_START: BASE < 3;                    -- both sides agreed, else both out of reset
+  RESET_SIDE: BASE < 3 ? BASE : (BASE < 11 ? (BASE - 3) / 4 : 2);  -- side that may reset, 2 for none
+  RESET_JUMP: BASE < 3 | BASE = 11 ? 2 : ((BASE - 3) / 2) % 2;    -- 0 lined up, 1 jump, 2 either
+  FIRST_PROPOSER: BASE < 3 | BASE = 11 ? 2 : (BASE - 3) % 2;      -- the other host proposes only after it, 2 for either
+  RESET_AFTER: RUN = 3 | RUN = 7 | RUN = 8 ? 0 : (RUN < 12 ? 3 : (RUN - 12) % 2 + 1);  -- PROPOSE writes before the reset, 3 for any
   RIGHT: 0;
   LEFT: 1;
 
@@ -599,7 +601,8 @@ endruleset;
 -- either lines up with the old one or jumps by half the sequence space.
 ruleset s: Side; jump: boolean do
   rule "reset"
-    resets < RESET_LIMIT & s = RESET_SIDE & (RESET_JUMP = 2 | jump = (RESET_JUMP = 1))
+    resets < RESET_LIMIT & s = RESET_SIDE & (RESET_JUMP = 2 | jump = (RESET_JUMP = 1)) &
+    (RESET_AFTER = 3 | proposals[RIGHT] + proposals[LEFT] = RESET_AFTER)
   ==>
   begin
     resets := resets + 1;

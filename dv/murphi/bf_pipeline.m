@@ -3,8 +3,11 @@
 -- SIZES
 const
   RUN: 0;                                     -- configuration, set by run_models.sh
-  AGREEMENT: RUN = 0;                         -- packets carry agreement fields
   PAYLOAD: RUN = 1;                           -- packets carry a frame for the jitter buffer
+  AGREEMENT: !PAYLOAD;                        -- packets carry agreement fields
+  START_CONFIRMED: RUN = 2 | RUN = 3;         -- else PROPOSE writes stop once confirmed
+  HOST_SETTING: RUN = 1 ? 2 : (RUN = 0 | RUN = 2 ? 0 : 1);  -- setting the host writes, 2 for either
+  REFUSALS: RUN != 4;                         -- PROPOSE writes that get PSLVERR
   EPOCHS: 4;                                  -- 1-bit counter and side bit
   HALF_EPOCHS: 2;
   COUNTERS: 2;
@@ -264,7 +267,7 @@ begin
   agree.active.setting := 0;
   agree.has_pending := false;
   undefine agree.pending;
-  agree.confirmed := false;
+  agree.confirmed := START_CONFIRMED;
   agree.held := false;
   undefine agree.held_setting;
   agree.lost := false;
@@ -284,7 +287,10 @@ ruleset tick: 0..TICK_INPUTS-1; answer: 0..ANSWERS-1; arrival: 0..CONTENTS; host
     (answer <= 1 | phase = Step) &
     (tick = 0 | (phase = Idle & !propose_wait)) &
     (arrival = CONTENTS | !stage[0].full | !stage[1].full) &
-    (host = 0 | !propose_wait)
+    (host = 0 | !propose_wait) &
+    (host = 0 | HOST_SETTING = 2 | host - 1 = HOST_SETTING) &
+    (host = 0 | START_CONFIRMED | !agree.confirmed | !reference.confirmed) &
+    (host = 0 | REFUSALS | !(reference.has_pending | reference.held))
   ==>
   var mic: boolean;
   var due: boolean;
