@@ -644,3 +644,70 @@ model. SNR is measured by shadow filtering: the talker and the noise each
 pass through the same time-varying filters as their sum. The link latency is
 2 ms each way with jitter uniform within +-1 tick, D = 128, ETA = 0, and
 MU_SHIFT and the loop gains are at their reset values.
+
+Protocol models
+---------------
+
+The agreement and the pass schedule were model-checked in Murphi before the
+RTL of the agreement, RX and jitter-buffer units was written. ``make model``
+runs the models outside CI, each run a configuration of its own within 300 s
+of CPU time. The verification notes give every run with its sizes, state
+count and result.
+
+- The messages model holds two sides, a link of one packet in flight each
+  way that may drop, proposals from both hosts, a reset of either side, and
+  the wrap of 3-bit sequence numbers, apply frames and epoch counters. It
+  checks that no epoch is held with two settings, that epochs never go back
+  except through reset, that the ears agree once a packet has passed each
+  way after the last proposal, and that nothing deadlocks.
+- The pipeline model steps one instance cycle by cycle through the pass
+  schedule above, with the two staging buffers, the slot frees, the commit,
+  the apply point and the PROPOSE wait. It checks that no invalid slot is
+  read as valid, that no commit writes a valid slot or one already read,
+  that a staged packet is committed once, and that the agreement registers
+  end as the sequential order of this section gives.
+- A third small model checks the single-cycle update of the agreement
+  registers against the order apply, adoption, PROPOSE.
+
+What the models decided is written into the rules above: the held PROPOSE
+waits for an echo of this side's packets, not for any peer packet, because
+a packet sent before the reset can still arrive after it; FRESH ends at the
+first apply or at the first non-fresh active taken; the tie at half the
+epoch space is broken by bit 15; PROPOSE is refused 2^13 counters ahead of
+the peer; agreement fields are taken only from packets newer than every one
+before; a fresh packet is a restart candidate only when it is newer than the
+last accepted one; and LEAD has the lower bound given above.
+
+The models leave out two packets in flight (so reordering and duplication),
+a second PROPOSE of the same host within a trace, the clock rate offset, the
+outlier path, LINK_TIMEOUT ending a lock, packets that a side sent before
+its own reset, false echo matches, PROPOSAL_LOST and the counters. Each
+counterexample found with one rule removed is replayed by a top-level test
+with the rule in place:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Rule removed
+     - Scenario and wrong outcome
+     - Test
+   * - PROPOSE held until confirmed
+     - Right proposes and left holds the pending. Right resets and its host
+       proposes at once. Right issues the same epoch again with other
+       settings.
+     - ``test_bf_review.murphi_reset_while_pending``, both orders of arrival
+   * - PSLVERR while a pending is held
+     - Right proposes P1 and left holds it. Right's host proposes P2, which
+       replaces P1 on right only. Left applies P1 at once and holds P2, and
+       the ears differ with no packet lost.
+     - ``test_bf_review.murphi_second_propose_refused``
+   * - the fresh restart test only for newer packets
+     - A fresh packet overtaken by a non-fresh one was taken for a restart.
+     - ``test_bf_review.murphi_fresh_overtaken``
+
+At 2-bit counters the messages model also found a trace in which the ears
+stood on epochs exactly half the space apart after a packet had passed each
+way. The same trace finds no error at 3-bit counters, because the gap it
+builds is two counters, a quarter of that space and a negligible part of the
+15-bit space, so no rule was changed for it. No top-level test replays it.
