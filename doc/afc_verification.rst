@@ -59,7 +59,8 @@ Test plan
      - What it covers
    * - ``test_afc_top.main``
      - 2,000 ticks each of white_a and tone_a, bit-exact, with stalls and
-       bursts on every stream, host traffic and interrupt clears
+       bursts on every stream, host traffic and interrupt clears. The tone_a
+       case runs only in ``make regress``.
    * - ``test_afc_top.latency``
      - cycles from each microphone transfer to the first TVALID of e and u,
        the pass length, and full output FIFOs holding the stream

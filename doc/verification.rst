@@ -128,6 +128,10 @@ Test plan
        counters and the error log must agree with the outcome that matched
      - ``make test-top-test_top_errors_in_flight``
 
+Twelve of these cases run only in ``make regress``, among them the recovery
+cases of layers 1 and 3 and the CRC failure. They are listed under CI time,
+each with its reason.
+
 Stress runs
 -----------
 
@@ -455,6 +459,19 @@ alone. Some rules of these proofs matter for reading them:
 At most two survivors may be waived, each with its reason in
 ``dv/mutants/waivers.txt``.
 
+A proof that passes is recorded in ``dv/mutants/proofs.txt`` with one SHA-256
+over its script and both copies (unmutated and mutated) of every file the
+script reads, file lists expanded. ``make mutants`` reuses a proof only when
+the hash of the present sources equals the recorded one, and reruns it when
+the hash differs or no record exists. The runner prints for every proof
+whether it was reused or rerun and why, and a rerun that passes updates the
+record. A reused proof still counts as proved equivalent, and a row that
+a test kills is always run against its test. ``make mutants-proofs`` reruns
+every proof and writes the records, which are committed, so CI on a clean
+clone reuses them. The hash does not cover the versions of Yosys, eqy,
+SymbiYosys and ABC, so a change of those tools needs a ``make
+mutants-proofs`` run.
+
 Mutant results
 ~~~~~~~~~~~~~~
 
@@ -748,8 +765,84 @@ CI time
 
 ``.ci/run`` on a clean clone took 26 minutes on eight cores before Lintel-AFC's
 tests and mutants were added, and 44 minutes after. CI stops a run at 120
-minutes and a later CI machine may have two cores, so we aim for 110 minutes
-with the whole run pinned to two cores and 30 minutes on eight.
+minutes and a later CI machine may have two cores. Lintel-BF will add up to 30
+CPU-minutes, so we aim for at most 85 minutes with the whole run pinned to two
+cores, and for 30 minutes on every core of the machine.
+
+Tiers
+~~~~~
+
+The suite runs in two tiers.
+
+- ``make ci`` is what ``.ci/run`` calls on every landing. It runs lint,
+  elaboration, the formal runs, coverage, the mutant table and ``make test``,
+  and leaves out the cases listed in ``dv/regress_only.txt``.
+- ``make regress`` runs ``make ci`` and every listed case, each module's cases
+  in a build folder of its own (``regress-top-*``, ``regress-unit-*`` and
+  ``regress-afc-top-*``). It must pass before each release sign-off and before
+  a change to the RTL of a block with regress-only cases lands. For such a
+  change the block's own part (``make regress-attn`` or ``make regress-afc``)
+  beside ``make ci`` is enough.
+
+Each line of the list names one cocotb test, or one case of a parametrized
+test (``module.test/name=value``), with its reason. ``dv/tiers.py`` turns the
+list into cocotb's ``COCOTB_TEST_FILTER`` for each module. The per-landing
+targets and the coverage runs take a module without its listed cases, and the
+regress targets take only those. A filter already in the environment is kept,
+so a mutant row still selects its own test. cocotb leaves a filtered test out
+of the results file, so a case that did not run never shows as passed, and
+the results check still fails a module in which no test ran. ``make
+tiers-check``, part of ``make ci``, fails when a listed test does not exist in
+its module, when a mutant row runs it, when the design review names it or its
+module, or when a module would be left with no case in ``make ci``.
+
+A case may move only if it is a further case, round or seed of a scenario
+whose first case stays, a second or later recovery case, or a long soak
+round. Every module keeps at least one case in ``make ci``, and so do the
+cases that measure the README's targets (``test_top.main``,
+``test_top_accuracy``, ``recovery_kv_layer0``, ``recovery_weight``, the AFC's
+``latency`` test and both model-level accuracy targets), every test that the
+design review or a mutant row names, and every checker, which is bound in
+every run. A moved case runs unchanged in ``make regress``. No case of a
+coverage module moved, so ``make coverage`` runs the same cases as before.
+
+.. list-table:: Cases that run only in make regress
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Case
+     - Reason
+   * - ``test_top_recovery_kv_early.recovery_kv_layer1``
+     - second KV recovery case. ``recovery_kv_layer0`` stays and measures
+       recovery from an uncorrectable KV word.
+   * - ``test_top_recovery_kv_late.recovery_kv_layer3``
+     - later KV recovery case. ``recovery_kv_layer2`` stays as the module's
+       own case.
+   * - ``test_top_recovery_reload.recovery_crc``
+     - second recovery case of the weight store. ``recovery_weight`` stays
+       and measures recovery from an uncorrectable weight word.
+   * - ``test_top_stress.stress_errors``, ``stress_deadline``,
+       ``stress_reload`` and ``stress_mixed``
+     - long soak rounds of the stress scenario, whose first case
+       ``stress_traffic`` stays. The directed tests of errors, deadlines and
+       loads stay as well.
+   * - ``test_top_errors_in_flight.weight_errors_in_flight``
+     - further case of bit flips in running frames, whose first case (KV
+       words, ``kv_errors_in_flight``) stays.
+   * - ``test_top_weight_errors.write_back_queue_full_while_scrubbing``
+     - further case of the write-back overflow, whose first case
+       ``write_back_queue_full`` stays.
+   * - ``test_kvpage.test_random_mix``
+     - long soak round of the KV bench (90 random frames mixing the gaps,
+       flushes, aborts and errors that the directed tests take one at a time).
+   * - ``test_mac.test_soak``
+     - long soak round of the MAC bench. The random, mixed and stall tests
+       stay.
+   * - ``test_afc_top.main/name=tone_a``
+     - second open-loop set of the main run, whose first case (white_a) stays.
+
+Per target
+~~~~~~~~~~
 
 We measured each make target of both blocks once, with ``/usr/bin/time``
 (user plus system seconds of the target and every process it waited for),
@@ -1049,5 +1142,301 @@ Row 5's proof reached the wall-clock limit of that time, so ``make mutants``
 failed and make started no further target, and the run gives no total. The
 runner now limits a proof by CPU time. The other, on the release sources
 pinned to six cores, passed in 2,473 s, with ``make mutants`` at 1,371 s
-(3,498 CPU-seconds) and ``make coverage`` at 1,853 s. Two cores remain out of
-reach by the CPU time of ``make test`` alone.
+(3,498 CPU-seconds) and ``make coverage`` at 1,853 s. Without the tiers, two
+cores were out of reach by the CPU time of ``make test`` alone.
+
+Runs with the tiers
+~~~~~~~~~~~~~~~~~~~
+
+We ran ``.ci/run`` on clean clones of the branch with an empty HOME, pinned
+to two of the machine's eight cores::
+
+   env HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run
+
+Make then runs with ``-j2``. The other six cores carried other work, none of
+it on those two. CPU seconds are user plus system seconds of each target and
+every process it waited for, which the Makefile writes to
+``$(BUILD)/cpu-seconds.txt``. Every proof of the mutant table was reused from
+its record in both runs.
+
+- The first run, on commit b8b092f with eight regress-only cases, passed in
+  5,237 s (87 min 17 s) with 9,980 CPU-seconds. It missed 85 minutes by
+  2 min 17 s.
+- The second run, on commit e7a9421 with twelve regress-only cases (three
+  stress soak rounds and ``weight_errors_in_flight`` moved as well), passed
+  in 4,819 s (80 min 19 s) with 9,409 CPU-seconds. This is the two-core
+  figure, within the aim of 85 minutes by 4 min 41 s.
+
+Both runs gave the coverage figures of the README (Lintel-ATTN 99.6% of lines,
+98.9% of branches and 55 of 55 cover points, Lintel-AFC 99.5%, 98.6% and 27
+of 27), and ``make mutants`` passed 87 rows in 837 s and 840 s of wall time.
+The CPU seconds of one target moved by up to a fifth between the two runs
+(``test_top_recovery_kv_early`` took 359 and 284), so a saving of a few
+CPU-minutes is within the spread of one run.
+
+The run on every core of the machine was not measured here, because the
+machine was shared with other work throughout. Its figure has to come from a
+``.ci/run`` of main on an otherwise idle machine.
+
+.. list-table:: Two-core ``.ci/run``, per make target
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Make target
+     - CPU s, first run
+     - Wall s, first run
+     - CPU s, second run
+     - Wall s, second run
+   * - ``make mutants``
+     - 1,134
+     - 837
+     - 1,111
+     - 841
+   * - ``make coverage``
+     - 1,638
+     - 1,796
+     - 1,538
+     - 1,727
+   * - ``make test``
+     - 6,934
+     - 4,279
+     - 6,448
+     - 3,862
+   * - ``make formal``
+     - 261
+     - 262
+     - 300
+     - 308
+   * - ``make lint``
+     - 7.9
+     - 8.3
+     - 7.5
+     - 7.8
+   * - ``make elab``
+     - 0.5
+     - 0.5
+     - 0.5
+     - 0.6
+   * - ``make tiers-check``
+     - 0.3
+     - 0.4
+     - 0.3
+     - 0.3
+   * - ``make test-top-test_top``
+     - 1,419
+     - 1,464
+     - 1,347
+     - 1,391
+   * - ``make test-top-test_top_errors``
+     - 492
+     - 570
+     - 502
+     - 508
+   * - ``make test-unit-kvpage``
+     - 411
+     - 437
+     - 431
+     - 434
+   * - ``make test-top-test_top_recovery_deadline``
+     - 397
+     - 464
+     - 350
+     - 358
+   * - ``make test-top-test_top_accuracy``
+     - 365
+     - 374
+     - 395
+     - 393
+   * - ``make test-top-test_top_review``
+     - 355
+     - 363
+     - 390
+     - 400
+   * - ``make test-top-test_top_recovery_kv_early``
+     - 359
+     - 361
+     - 284
+     - 284
+   * - ``make test-top-test_top_recovery_kv_late``
+     - 336
+     - 336
+     - 351
+     - 353
+   * - ``make test-top-test_top_recovery_reload``
+     - 339
+     - 343
+     - 339
+     - 341
+   * - ``make test-top-test_top_stress``
+     - 328
+     - 344
+     - 78
+     - 80
+   * - ``make test-top-test_top_abort``
+     - 319
+     - 341
+     - 293
+     - 293
+   * - ``make test-afc-top-test_afc_top``
+     - 204
+     - 234
+     - 188
+     - 297
+   * - ``make test-afc-top-test_afc_review``
+     - 173
+     - 189
+     - 134
+     - 135
+   * - ``make test-top-test_top_review_deadline``
+     - 144
+     - 146
+     - 159
+     - 160
+   * - ``make test-top-test_top_errors_in_flight``
+     - 150
+     - 170
+     - 73
+     - 73
+   * - ``make test-top-test_top_weight_errors``
+     - 104
+     - 107
+     - 147
+     - 151
+   * - ``make test-afc-top-test_afc_corners``
+     - 109
+     - 124
+     - 104
+     - 106
+   * - ``make test-top-test_top_cover``
+     - 81
+     - 81
+     - 96
+     - 100
+   * - ``make test-top-test_top_coverage``
+     - 74
+     - 74
+     - 73
+     - 74
+   * - ``make test-top-test_top_deadline_boundary``
+     - 43
+     - 45
+     - 57
+     - 60
+   * - ``make test-top-test_top_regs``
+     - 52
+     - 57
+     - 56
+     - 56
+   * - ``make test-top-test_top_extremes``
+     - 29
+     - 30
+     - 30
+     - 31
+   * - ``make test-afc-top-test_afc_startup``
+     - 19
+     - 20
+     - 14
+     - 15
+   * - ``make test-unit-smax``
+     - 18
+     - 19
+     - 17
+     - 17
+   * - ``make test-top-test_top_review2``
+     - 17
+     - 18
+     - 16
+     - 16
+   * - ``make test-afc-top-test_afc_cover``
+     - 15
+     - 18
+     - 12
+     - 12
+   * - ``make test-unit-mac``
+     - 13
+     - 13
+     - 12
+     - 12
+   * - ``make test-afc-unit-lane``
+     - 8.2
+     - 32
+     - 7.7
+     - 23
+
+``make test`` includes ``make test-model``, ``make accuracy`` and ``make
+afc-accuracy``, which write no line of their own. ``make coverage`` includes
+the two Verilator builds. The modules of ``make test`` run two at a time, so
+their wall seconds are close to their CPU seconds, while ``make mutants`` runs
+three rows at a time beside coverage.
+
+Regress run
+~~~~~~~~~~~
+
+``make regress`` ran once, on commit b8b092f, in a clean clone pinned to
+cores 2 to 7 under ``nice`` (``nice taskset -c 2-7 make -j6 regress``), beside
+other work at a load average of about 21. It passed in 9,306 s of wall time
+with 11,165 CPU-seconds, every cocotb case of both blocks among them. The
+wall seconds below say more about that load than about the targets.
+
+The four cases that commit e7a9421 moved afterwards (three stress soak rounds
+and ``weight_errors_in_flight``) ran and passed there inside ``make test``.
+``make regress`` was not run whole on e7a9421. Its regress-only targets were
+started there under the same load, and of them ``make
+regress-top-test_top_errors_in_flight`` (92 CPU-s),
+``regress-top-test_top_weight_errors``, ``regress-unit-kvpage`` and
+``regress-unit-mac`` had passed when these notes were written. The recovery,
+stress and AFC regress targets of e7a9421 had not finished then, so their
+result on that commit is not recorded here.
+
+.. list-table:: ``make regress`` on b8b092f, per make target
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Make target
+     - CPU s
+     - Wall s
+   * - ``make mutants``
+     - 1,105
+     - 1,303
+   * - ``make coverage``
+     - 1,643
+     - 2,320
+   * - ``make test``
+     - 6,890
+     - 9,306
+   * - ``make formal``
+     - 320
+     - 1,221
+   * - ``make lint``
+     - 7.9
+     - 27
+   * - ``make elab``
+     - 0.5
+     - 3.6
+   * - ``make tiers-check``
+     - 0.3
+     - 2.3
+   * - ``make regress-top-test_top_recovery_reload``
+     - 339
+     - 421
+   * - ``make regress-top-test_top_recovery_kv_early``
+     - 322
+     - 1,217
+   * - ``make regress-top-test_top_recovery_kv_late``
+     - 321
+     - 1,216
+   * - ``make regress-top-test_top_stress``
+     - 88
+     - 116
+   * - ``make regress-afc-top-test_afc_top``
+     - 72
+     - 211
+   * - ``make regress-top-test_top_weight_errors``
+     - 21
+     - 26
+   * - ``make regress-unit-kvpage``
+     - 21
+     - 26
+   * - ``make regress-unit-mac``
+     - 14
+     - 76
