@@ -1174,9 +1174,24 @@ The CPU seconds of one target moved by up to a fifth between the two runs
 (``test_top_recovery_kv_early`` took 359 and 284), so a saving of a few
 CPU-minutes is within the spread of one run.
 
-The run on every core of the machine was not measured here, because the
-machine was shared with other work throughout. Its figure has to come from a
-``.ci/run`` of main on an otherwise idle machine.
+The run on every core of an idle machine was not measured, because the
+machine was shared with other work throughout. The nearest figure is a
+``.ci/run`` of main with Lintel-BF added, on a clean clone of af40861, pinned
+to the other six cores while the second two-core run used cores 0 and 1 and
+the Murphi models ran at low priority::
+
+   env HOME=$(mktemp -d) CI=true taskset -c 2-7 bash .ci/run
+
+It passed in 2,733 s (45 min 33 s) with 10,799 CPU-seconds: ``make test``
+7,277, ``make coverage`` 1,663, ``make mutants`` 1,455 (117 rows, every
+proof reused), ``make formal`` 394, lint 8.7 and elaboration 0.7. Of these,
+Lintel-BF's top-level modules and benches took 995 CPU-seconds
+(``test_bf_review`` 390, ``test_bf_pair`` 298, ``test_bf_corners`` 165,
+``test_bf_top`` 110, the jitter-buffer bench 25 and the lane bench 7), and
+its 30 mutant rows, model tests and accuracy run most of the rest of about
+1,400 CPU-seconds that the block adds. Two cores would take about 12 minutes
+more than the 80 min 19 s above, an estimate from these CPU seconds and not a
+measured run.
 
 .. list-table:: Two-core ``.ci/run``, per make target
    :header-rows: 1
