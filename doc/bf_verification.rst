@@ -995,38 +995,50 @@ CI cost
 -------
 
 ``make test-bf`` runs ``make bf-accuracy``, the two unit benches and the
-top-level modules. The model tests run in ``make test-model``, and ``make
-model`` and ``make bf-synth`` stay outside CI. The figures below are left to
-the CI measurement.
+top-level modules. The model tests run in ``make test-model``, the 30 mutant
+rows in ``make mutants``, and ``make model`` and ``make bf-synth`` stay
+outside CI. The figures below come from the ``.ci/run`` of af40861 on six
+cores (the verification notes of Lintel-ATTN, CI time, give the whole run).
+``make bf-accuracy`` and the model tests run inside ``make test`` and
+``make test-model``, which log no time of their own, so their figures come
+from separate runs of ``python3 dv/model/bf_accuracy.py`` and of pytest on
+the three BF test files.
 
 .. list-table::
    :header-rows: 1
    :widths: 50 25 25
 
    * - Target
-     - Wall time
-     - CPU seconds
-   * - ``make bf-accuracy``
-     - TBD
-     - TBD
-   * - ``make test-bf-unit-lane``
-     - TBD
-     - TBD
-   * - ``make test-bf-unit-jbuf``
-     - TBD
-     - TBD
-   * - ``make test-bf-top-test_bf_top``
-     - TBD
-     - TBD
-   * - ``make test-bf-pair-test_bf_pair``
-     - TBD
-     - TBD
+     - Wall s
+     - CPU s
    * - ``make test-bf-pair-test_bf_review``
-     - TBD
-     - TBD
-   * - model tests of Lintel-BF in ``make test-model``
-     - TBD
-     - TBD
+     - 391
+     - 390
+   * - ``make test-bf-pair-test_bf_pair``
+     - 299
+     - 298
+   * - ``make test-bf-pair-test_bf_corners``
+     - 165
+     - 165
+   * - ``make test-bf-top-test_bf_top``
+     - 113
+     - 110
+   * - ``make test-bf-unit-jbuf``
+     - 26
+     - 25
+   * - ``make test-bf-unit-lane``
+     - 7
+     - 7
+   * - ``make bf-accuracy`` (separate run)
+     - 48 to 80
+     - 65 to 78
+   * - model tests of Lintel-BF (separate run)
+     - 10
+     - about 10
+
+The 30 mutant rows of Lintel-BF each run one test, most of them under a
+minute. Together the block adds about 1,400 CPU-seconds to ``.ci/run``,
+within its 30 CPU-minutes.
 
 Known gaps
 ----------
