@@ -672,175 +672,551 @@ model's own tests only, or not yet.
 Protocol models
 ---------------
 
-``make model`` runs ``dv/murphi/run_models.sh``, which builds each model with
-rumur and one verifier thread and gives each 300 s. A model passes only when
-its log reports completion with no error. A time-out, a build failure, an
-error, a deadlock or a missing report fails the target. It runs outside CI.
+Three Murphi models back the agreement rules and the pass schedule. Each is
+checked with rumur by ``make model``, which runs ``dv/murphi/run_models.sh``.
+A model too large for five minutes of CPU time on one core is split into
+runs, each a configuration of its own (the ``RUN`` constant, which the script
+sets), and every run must finish within that limit. The limit is on CPU time
+because the machine that runs the models is shared, and a wall-clock limit
+there measures the load. A run that reaches the limit, stops with a verifier
+error or prints no completion report fails ``make model``. The script starts
+as many runs at once as it has cores (``MODEL_JOBS`` sets another number),
+and every run is single-threaded, so its CPU time is that of one core.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 43 43
+   :widths: 22 78
 
    * - Model
-     - Sizes
-     - Leaves out
-   * - messages (``bf_messages.m``)
-     - epochs of 3 bits (a 2-bit counter), sequence numbers and T of 3 bits,
-       settings of 1 bit, two packets in flight each way, LEAD of 5 frames,
-       at most 2 PROPOSE writes and 1 reset per trace, two start states (both
-       sides out of reset, or both running and agreed next to the epoch wrap)
-     - the clock rate offset, LINK_TIMEOUT ending a lock (only the release of
-       a held PROPOSE is kept), the outlier path, packets older than one
-       frame, packets of a side's previous life arriving after its reset,
-       and false echo matches
-   * - pipeline (``bf_pipeline.m``)
-     - epochs of 3 bits, an 8-slot buffer with 2-slot frames, a 2-tap read
-       window, read position steps of 0 to 2, remote ticks of 4 bits
-     - the payload data, the CRC, the staging buffers and the cycle timing
-       inside the RX parser
+     - Checks
+   * - ``bf_messages.m``
+     - the settings agreement of two sides over a lossy link, frame by frame
+   * - ``bf_pipeline.m``
+     - the pass schedule of one instance, cycle by cycle: the sequencer's
+       handshakes, the staging buffers, the slot frees and the commit, the
+       apply point and the PROPOSE wait
+   * - ``bf_agree_cycle.m``
+     - the single-cycle update of the agreement registers against the order
+       apply, adoption, PROPOSE, on every input at its size
 
-The messages model asserts that no epoch goes back, that every apply and
-every proposal moves forward, that one epoch carries one setting unless it
-was issued blind, that no fade or reordering is taken for a restart, and that
-the ears switch on the same frame with no loss. Its invariants are "pending
-newer than active", "one setting per epoch" and "ears agree after a packet
-each way" (the last one with epochs issued blind exempt). The pipeline model
-checks the single-cycle order of the agreement unit (apply, then adoption,
-then PROPOSE) against the sequential order, and the jitter buffer's slot
-rules: no invalid slot read as valid, no pass read meeting a payload write,
-no unread slot overwritten, no write behind the read window, and every valid
-slot holding a tick ahead of the read window.
+Messages model
+~~~~~~~~~~~~~~
+
+Every run uses the sizes below. The epoch counter has 3 bits, so a gap of two
+counters is a quarter of the space, as 2^13 is of the 15-bit counter.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 22 18 44
+   :widths: 40 60
 
-   * - Model
+   * - Quantity
+     - Model
+   * - epoch
+     - 4 bits, a 3-bit counter and the side bit
+   * - running-ahead limit
+     - 2 counters (a quarter)
+   * - sequence numbers and apply frames
+     - 3 bits
+   * - settings word
+     - 1 bit
+   * - LEAD
+     - 5 frames
+   * - packets in flight
+     - 1 each way, delivered in the order sent or lost
+   * - PROPOSE writes
+     - at most 1 per side in a trace
+   * - resets
+     - at most 1 in a trace, of the side the run names, with the frame
+       count lined up or moved by half the sequence space
+
+What every run leaves out:
+
+- Reordering and duplication, because one packet in flight each way allows
+  neither. The fresh-flag restart test of a reordered packet is therefore
+  not exercised.
+- A second PROPOSE of the same host, so a run never proposes again after
+  its own proposal was applied. The case of a PROPOSE while a pending is
+  held is left to the replay test below.
+- Clock rate offset (both sides tick together), LINK_TIMEOUT ending a lock
+  (only the release of a held PROPOSE is modelled), the outlier path and
+  packets older than one frame.
+- Packets that a side sent before its own reset (they are lost with the
+  reset) and false echo matches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 16 9 12 12 12 12 9 12
+
+   * - RUN
+     - Start
+     - Reset of
+     - Frame count at the reset
+     - Host that may propose first
+     - PROPOSE writes before the reset
      - States
-     - Time
+     - CPU time
      - Result
-   * - pipeline
-     - 50,888
-     - 43 s (62 s through the script)
+   * - 0
+     - agreed on epoch 15
+     - right
+     - either
+     - either
+     - any
+     - 4,628,928
+     - 200 s
      - no error, no deadlock
-   * - messages, as committed
-     - 10.1 million explored, 3.9 million queued
-     - cut at 600 s
-     - no error in the part explored, so unmet
-   * - messages, no duplicates, running start only
-     - 7.8 million
-     - 471 s
-     - fails "ears agree after a packet each way" in 18 steps
-   * - messages, one packet each way, no duplicates, running start only
-     - 4.3 million
-     - 212 s
-     - fails with the same 18-step trace
+   * - 1
+     - agreed on epoch 15
+     - left
+     - either
+     - either
+     - any
+     - 4,877,534
+     - 207 s
+     - no error, no deadlock
+   * - 2
+     - agreed on epoch 15
+     - none
+     -
+     - either
+     -
+     - 357,390
+     - 16 s
+     - no error, no deadlock
+   * - 3
+     - out of reset
+     - right
+     - lined up
+     - right
+     - none
+     - 4,565,405
+     - 183 s
+     - no error, no deadlock
+   * - 4
+     - out of reset
+     - right
+     - lined up
+     - left
+     - any
+     - 5,620,301
+     - 222 s
+     - no error, no deadlock
+   * - 5
+     - out of reset
+     - right
+     - moved
+     - right
+     - any
+     - 5,441,519
+     - 233 s
+     - no error, no deadlock
+   * - 6
+     - out of reset
+     - right
+     - moved
+     - left
+     - any
+     - 4,753,955
+     - 197 s
+     - no error, no deadlock
+   * - 7
+     - out of reset
+     - left
+     - lined up
+     - right
+     - none
+     - 4,456,561
+     - 173 s
+     - no error, no deadlock
+   * - 8
+     - out of reset
+     - left
+     - lined up
+     - left
+     - none
+     - 4,443,085
+     - 172 s
+     - no error, no deadlock
+   * - 9
+     - out of reset
+     - left
+     - moved
+     - right
+     - any
+     - 5,200,925
+     - 219 s
+     - no error, no deadlock
+   * - 10
+     - out of reset
+     - left
+     - moved
+     - left
+     - any
+     - 5,562,221
+     - 219 s
+     - no error, no deadlock
+   * - 11
+     - out of reset
+     - none
+     -
+     - either
+     -
+     - 1,703,023
+     - 66 s
+     - no error, no deadlock
+   * - 12
+     - out of reset
+     - right
+     - lined up
+     - right
+     - one
+     - 3,143,549
+     - 127 s
+     - no error, no deadlock
+   * - 13
+     - out of reset
+     - right
+     - lined up
+     - right
+     - two
+     - 2,709,093
+     - 118 s
+     - no error, no deadlock
+   * - 14
+     - out of reset
+     - left
+     - lined up
+     - right
+     - one
+     - 4,628,573
+     - 179 s
+     - no error, no deadlock
+   * - 15
+     - out of reset
+     - left
+     - lined up
+     - right
+     - two
+     - 2,912,235
+     - 119 s
+     - no error, no deadlock
+   * - 16
+     - out of reset
+     - left
+     - lined up
+     - left
+     - one
+     - 3,107,403
+     - 119 s
+     - no error, no deadlock
+   * - 17
+     - out of reset
+     - left
+     - lined up
+     - left
+     - two
+     - 2,927,055
+     - 127 s
+     - no error, no deadlock
 
-The runs were made on one core each of a shared machine under load. We ran
-``dv/murphi/run_models.sh``, which ``make model`` runs, once more on the
-committed models. The pipeline model passed with 50,888 states in 50 s. The
-messages model gave no result within 300 s, with 5.3 million states explored
-and 2.2 million queued, and the script exited 1. The messages model does not
-finish within its limit, so ``make model`` fails on it and the check is
-unmet. The two smaller configurations found a trace that is also reachable
-in the committed one. Both ears run agreed at epoch 7, and
-the right ear proposes epoch 0 (the 2-bit counter wraps), which the left
-takes as pending. The right ear resets, takes active 7 from a stale left
-packet because it is fresh, and the left applies 0 and then issues epoch 3.
-Epochs 3 and 7 stand exactly half the space apart, so the right ear keeps 7,
-and a packet has passed each way with the ears on 3 and 7. At 2-bit counters
-a gap of two counters is half the space, so the trace is partly an artifact
-of the width. It still shows that the peer counter is not a safe lower bound
-after a peer reset, and that an own proposal can be dropped by the order
-rules without PROPOSAL_LOST. The model must be rerun at 3-bit counters, which
-needs a further cut of its state, before this is closed.
+The states and CPU times are those of one ``make model`` run, made with six
+runs at once on cores shared with other jobs. RUN 3, 7 and 8 each came within
+30 s of the limit, and RUN 7 reached it once through the script, so each is
+cut by the number of PROPOSE writes made before the reset. RUN 3, 7 and 8 now
+hold the reset before any PROPOSE, and RUN 12 to 17 the reset after one or
+after both. A trace without a reset lies in all three parts.
 
-The pipeline model checks the jitter buffer as the model notes first framed
-it: the payload commit runs between passes and holds a microphone transfer,
-the main frame is written whole or not at all, and each refilled slot counts.
-The specification and the RTL differ from that. The commit runs inside the
-pass after the slots are freed, the main frame is written into its invalid
-slots only, and RX_REFILLED counts packets. The pipeline model's result
-therefore does not carry over to the buffer as built. The slot rules of the
-RTL are checked by the jitter-buffer bench and its checker in simulation.
+A trace has at most one reset, so splitting the runs by the side that
+resets, the fresh start also by the frame count after the reset, and RUN 3, 7
+and 8 also by the PROPOSE writes made before the reset, leaves out no trace of
+the sizes above. In RUN 3 to 10 and 12 to 17 the other host proposes only
+after the named one has, and the runs that differ only in that host together
+hold every order of the two proposals.
 
-Each check was also run with one rule removed, as a deliberate test bug in a
-copy outside the repository, to see that the model catches it.
+Two runs with two packets in flight each way were tried before the split,
+both from the running start with one reset of either side. With reordering
+and no duplicates, 3.1 million states were explored and 0.9 million queued
+when the run was stopped after 600 s of wall-clock time. With duplicates
+delivered in order, the figures were 4.0 and 1.5 million. Neither was
+completed, so those links are not covered.
+
+At 2-bit counters an earlier configuration found an 18-step trace in which
+the ears stood on different epochs after a packet had passed each way (both
+running on epoch 7, right proposes 0, left takes it, right resets and takes a
+stale active 7 from a left packet in flight, left applies 0 and proposes 3).
+Epochs 3 and 7 then stand exactly half the space apart, so right judged 7
+the newer one and kept it. At 3 bits the same steps leave right on epoch 15
+and left on epoch 3, which is a quarter of the space ahead, so right takes 3
+at once.
+
+RUN 0 holds every step of that trace (one PROPOSE per side, a reset of right
+with the frame count lined up, one packet in flight each way) and finds no
+error at 3 bits. The failure is an artefact of the 2-bit width. A reset side
+that takes a stale active falls behind its peer by the counters that the
+peer gained after it sent the stale packet, two in the trace (the adopted
+pending and the peer's own proposal). The running-ahead limit bounds that
+gain, because the reset side's first non-fresh packet reports the stale
+counter and only makes the limit tighter. A gap of two counters is half the
+2-bit space, where the tie rule decides against the newer proposal, but a
+quarter of the 3-bit space and a negligible part of the 15-bit space. We
+therefore make no rule change.
+
+As a control, RUN 0 with 2-bit counters (a running-ahead limit of 1 and a
+running start on epoch 7) fails "ears agree after a packet each way" with
+the same 18 steps after 1,986,379 states, so the cut keeps the trace and
+only the width removes it.
+
+The drop of left's proposal without PROPOSAL_LOST in the 2-bit trace follows
+from the same tie. No property of the messages model looks at
+PROPOSAL_LOST, so whether a proposal can be lost silently in other ways is
+not checked.
+
+Pipeline model
+~~~~~~~~~~~~~~
+
+The model steps one clock cycle per rule. The inputs of a cycle are a
+microphone transfer, the answer of the sync or agreement unit, the last word
+of an RX packet and a PROPOSE write, in any combination. The schedule is as
+follows.
+
+#. A microphone transfer is taken only when no pass runs and no PROPOSE
+   waits. The pass starts in that cycle and marks the staged packets whose
+   last word was taken before it.
+#. The sequencer raises step_req. In the cycle of step_done the window base
+   W moves by 0, 1 or 2 and the slots below the new W are freed.
+#. The marked packets are processed one at a time, the earlier arrival
+   first: classification, adoption of the agreement fields, then the commit
+   of the main frame and of the redundant copy, one slot per cycle, into
+   invalid slots of [W, W + 3]. The staging buffer is released with the last
+   commit cycle.
+#. One cycle for the silence count and the LINK_TIMEOUT check.
+#. The sequencer raises tick_req. In the cycle of tick_done the held
+   PROPOSE is released when the tick expires it, and then the pending is
+   applied when the tick is an apply point.
+#. The datapath reads slots W and W + 1, one per cycle, and the pass ends.
+
+A PROPOSE write that arrives while a pass runs waits and is served in the
+first cycle with no pass. RX packets land in the free staging buffer, and
+TREADY is low while both hold a packet. The sync and agreement units may
+answer in any later cycle, so their latency is not bounded by the model.
+
+Sizes: 4 slots in the buffer, frames of 2 slots, 2 taps, remote ticks of 3
+bits, two staging buffers, and epochs of 2 bits (a 1-bit counter and the
+side bit). The agreement registers and the buffer share no register, so the
+model is checked in two halves with the same sequencer. In RUN 1 the packets
+carry a frame number and the redundant copy. In the other runs they carry a
+peer pending (with the reset settings word) and whether they confirm the
+side, and nothing is written to the buffer, so a commit and the datapath read
+take one cycle each. A packet or a PROPOSE can still arrive before, during or
+after every step of the pass.
+
+The checks:
+
+- A valid slot holds a tick of the write window, and a slot read as valid
+  holds the tick that is read.
+- No commit writes a valid slot, and no commit writes a slot that the pass
+  has already read.
+- A staging buffer is committed at most once, and no marked packet is left
+  for a later pass.
+- Between passes, with no PROPOSE waiting, the agreement registers equal a
+  reference that takes each pass whole at its transfer (packets in arrival
+  order, then the release, then the apply point) and each PROPOSE at its
+  write. Every PSLVERR equals the reference's refusal.
+- No deadlock.
+
+The agreement half did not finish as one run. It was stopped after about
+260 s of CPU time with 2.67 million states explored and the queue growing,
+so it is split into four runs by the start of the side and by the settings
+word that the host writes.
+
+- RUN 2 and 3 start confirmed, and the host may write PROPOSE in any cycle.
+- RUN 0 and 4 start unconfirmed. The host writes PROPOSE only while the
+  agreement registers or the reference are still unconfirmed, so these runs
+  hold every PROPOSE that is held and then released by a confirming packet
+  or by LINK_TIMEOUT.
+- The host writes settings word 0 in RUN 0 and 2, and word 1 in RUN 3 and 4.
+  The packets carry the reset word 0, so in RUN 0 and 2 every settings word
+  in the model is 0 and a wrong word cannot show there.
+- RUN 4 has no PROPOSE write that the reference refuses. With refused writes
+  it was stopped by the limit at 2.68 million states (298 s). PSLVERR is
+  compared in RUN 0, 2 and 3.
+
+The split leaves out these traces of the agreement half:
+
+- a trace in which the host writes both settings words,
+- a PROPOSE write after the side was confirmed in a trace that started
+  unconfirmed (RUN 2 and 3 write on a confirmed side only from the reset
+  values of the registers),
+- a refused PROPOSE write of word 1 on a side that started unconfirmed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 14 10 30
+   :widths: 8 18 16 18 14 10 16
+
+   * - RUN
+     - Packets carry
+     - Start
+     - PROPOSE writes
+     - States
+     - CPU time
+     - Result
+   * - 0
+     - agreement fields
+     - unconfirmed
+     - word 0, until confirmed
+     - 2,249,488
+     - 233 s
+     - no error, no deadlock
+   * - 4
+     - agreement fields
+     - unconfirmed
+     - word 1, until confirmed, none refused
+     - 2,349,639
+     - 233 s
+     - no error, no deadlock
+   * - 2
+     - agreement fields
+     - confirmed
+     - word 0
+     - 836,550
+     - 105 s
+     - no error, no deadlock
+   * - 3
+     - agreement fields
+     - confirmed
+     - word 1
+     - 1,351,374
+     - 173 s
+     - no error, no deadlock
+   * - 1
+     - a payload frame
+     - unconfirmed
+     - either word
+     - 1,193,940
+     - 105 s
+     - no error, no deadlock
+
+RUN 0 and 4 end within 40 s of the limit, so they are the first to split
+further if a run through the script reaches it.
+
+The model leaves out the peer active of a packet (its rules are checked by
+the messages model), the snap and the buffer clear at LOST, the late and
+duplicate counts, the running-ahead limit, the peer counter and FRESH, the
+COEF_DATA window and the TX side.
+
+The model was also run with deliberate test bugs, each in a copy outside the
+repository. The agreement bugs were run against the single agreement run
+from before the split (RUN 0 in the table) and have not been repeated
+against the split runs. The bug that takes the staging buffers in index
+order needs two passes with the buffers filled in turn, and it was not found
+before that run was stopped, so that fault is not shown to be caught.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 10 40
 
    * - Deliberate test bug
-     - Model
+     - RUN
      - Steps
      - Error found
-   * - PROPOSE issued at once after reset (the B1 hold removed)
-     - messages
-     - 5
-     - "one setting per epoch"
-   * - PROPOSE accepted while a pending is held (the B3 refusal removed),
-       2-bit counters
-     - messages
-     - 2
-     - "pending newer than active"
-   * - the same, 3-bit counters
-     - messages
-     - 8
-     - "ears switched on different frames without loss"
-   * - slot free placed before the payload write
-     - pipeline
-     - 2
-     - "valid slots hold ticks ahead of the read window"
-   * - PROPOSE refused on the start-of-cycle pending
-     - pipeline
+   * - the commit ignores the write window
      - 1
-     - "single-cycle update differs from apply, adopt, propose"
-   * - main payload written over valid slots
-     - pipeline
+     - 7
+     - valid slots hold ticks of the write window
+   * - the datapath read placed before the packets of the same pass
+     - 1
+     - 9
+     - slot written after the pass read it
+   * - staging buffers processed in index order, not arrival order
+     - 0
+     - none
+     - not found in 2,670,000 states, run stopped
+   * - a PROPOSE served while a pass runs
+     - 0
      - 3
-     - "unread slot overwritten"
-   * - main payload without the read-window check
-     - pipeline
-     - 1
-     - "payload written behind the read window"
+     - PSLVERR differs from the sequential order
+   * - a packet whose last word arrives with the transfer taken into that
+       pass
+     - 0
+     - 10
+     - agreement registers as the sequential order gives
 
-Two counterexamples found this way are replayed on the RTL with the rule in
-place, by two instances on the pair top.
+Single-cycle agreement check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bf_agree_cycle.m`` holds the agreement part of the earlier pipeline model
+unchanged: one cycle in which an apply point, an accepted packet and a
+PROPOSE meet, against the three taken in order. It explores 128 states with
+2-bit counters. The pass schedule above keeps the three apart, so this check
+covers only the register update that the specification allows.
+
+Counterexamples to replay
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of these was found by the messages model with one rule removed, in a
+copy outside the repository. A top-level two-instance test replays each with
+the rule in place and checks the outcome stated.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 40 40
 
    * - Rule removed
-     - Wrong outcome without it
-     - Test, and what it expects
+     - Scenario
+     - Wrong outcome without the rule
+     - Test expects
    * - PROPOSE held until confirmed
-     - the right ear resets and proposes S1 at once, and issues the epoch
-       that the left holds with S0 again
-     - ``murphi_reset_while_pending``, both orders of arrival. The PROPOSE
-       is held until a left packet echoes a right packet since the reset,
-       and both ears end on S1 under a new epoch.
+     - Right proposes S0 and left holds it as pending. Right resets, and its
+       host proposes S1 at once.
+     - Right issues the same epoch (counter 1, right) again with S1, so one
+       epoch carries two settings (5 steps).
+     - Right's PROPOSE is held until a left packet echoes a right packet sent
+       since the reset, then issued with a counter above left's. Both ears end
+       on S1 with one epoch. Run with left's packet arriving before and after
+       right's.
    * - PSLVERR while a pending is held
-     - P2 replaces P1 on the right only, and the left applies P1 at once and
-       holds P2, so the ears differ with no packet lost
-     - ``murphi_second_propose_refused``. The second PROPOSE gets PSLVERR,
-       and both ears apply P1 on frame T.
+     - Both ears run agreed. Right proposes P1 and left takes it as pending.
+       Right's host proposes P2 in the next frame.
+     - P2 replaces P1 on right only. Left then takes P2 as a higher counter,
+       applies P1 at once and holds P2, so the ears differ from the next frame
+       with no packet lost (8 steps, 3-bit counters).
+     - The second PROPOSE returns PSLVERR with no effect. Both ears apply P1
+       on the same frame.
+   * - none (the 18-step case)
+     - Both ears run agreed. Right proposes, left takes the pending, right
+       resets and takes a stale active from a left packet in flight, left
+       applies and proposes again.
+     - At 2-bit counters the ears stay on different epochs after a packet
+       has passed each way.
+     - Right takes left's active and pending from the next left packet,
+       and both ears apply left's proposal on the same frame.
 
-``murphi_fresh_overtaken`` replays the failure that the model found in the
-first form of the fresh-flag restart rule, which took a fresh packet
-overtaken by a non-fresh one for a restart. No RTL test replays the 18-step
-trace above.
+Not covered
+~~~~~~~~~~~
 
-What the models do not check:
-
-- no liveness property ("the ears eventually agree"), only deadlock and the
-  invariants,
-- a packet of a side's previous life delivered after it was confirmed and
-  issued a new epoch, which the equal-epoch repair would then flip back and
-  forth,
-- a false echo match, where a stale echo's sequence number equals one sent
-  since the reset.
+- Two packets in flight each way, and with them reordering and
+  duplication. Before the split, running-start runs with two packets in
+  flight and one reset (reordering without duplicates, or duplicates in
+  order) were stopped past 3 million states with the queue still growing.
+- The model refuses a PROPOSE while its active counter is two or more ahead
+  of the peer counter in unsigned arithmetic, so it also refuses when the
+  peer counter is ahead of the active. The specification refuses only on a
+  serial difference of 2^13 or more, and a peer counter ahead never refuses.
+  Proposals made while the peer counter is ahead are therefore not explored.
+- A second PROPOSE of one host. The refusal while a pending is held is
+  therefore not explored with the rule in place, and only the replay test
+  checks it.
+- No property looks at PROPOSAL_LOST or at the late-apply and conflict
+  counts.
+- The traces of the pipeline model's agreement half that its split leaves
+  out (both settings words in one trace, a PROPOSE write after a
+  confirmation that follows an unconfirmed start, and a refused write of
+  word 1 from an unconfirmed start).
+- The pipeline model bounds neither handshake latency nor the number of
+  passes a PROPOSE may wait for, and has no liveness property beyond the
+  deadlock check and the rule that no marked packet is left for a later
+  pass.
+- The runs were made on a shared machine with more runnable processes than
+  cores, so the wall-clock times in the logs are well above the CPU times.
 
 Accuracy run
 ------------
