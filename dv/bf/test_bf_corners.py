@@ -4,18 +4,20 @@ import random
 import bf_regs as regs
 import bf_rules as rules
 import cocotb
-from bf_link import Link, link_pair
+from bf_link import Link
 from cocotb.triggers import RisingEdge, Timer
 
 from bf_env import (
     PASS_BOUND,
-    BfEnv,
     figure,
     level,
     link_settings,
     load_beam,
+    pair_start,
+    pair_up,
     quiet_read_state,
     seeded_pairs,
+    single_start,
     tick_recip,
 )
 from bf_peer import ACQUIRE, FRAME_TICKS, Packet, RemoteClock, ScriptedPeer
@@ -49,13 +51,6 @@ class ShiftedPeer(ScriptedPeer):
         return packet
 
 
-async def single_start(dut, bound_cycles):
-    env = BfEnv(dut, ("left_",), ("left",), parked=("right_",))
-    env.start(bound_cycles)
-    await env.side.reset()
-    return env
-
-
 async def single_up(env, seed, ticks, redundant=False, timeout=None, **peer_args):
     side = env.side
     await load_beam(side)
@@ -67,31 +62,6 @@ async def single_up(env, seed, ticks, redundant=False, timeout=None, **peer_args
     link = Link(seed, latency=LATENCY_TICKS * PERIOD, jitter=PERIOD)
     env.connect_peer(peer, link, side)
     return peer, link
-
-
-async def pair_start(dut, bound_cycles):
-    env = BfEnv(dut, ("left_", "right_"), ("left", "right"))
-    env.start(bound_cycles)
-    resets = [cocotb.start_soon(side.reset()) for side in env.sides]
-    for task in resets:
-        await task
-    for side in env.sides:
-        side.apb_idle = (0, 4)
-    return env
-
-
-async def pair_up(env, seed, ticks):
-    left, right = env.sides
-    for side, is_left in ((left, True), (right, False)):
-        await load_beam(side)
-        await link_settings(side, PERIOD, acq_count=4, left=is_left)
-    l2r, r2l = link_pair(seed, LATENCY_TICKS * PERIOD, PERIOD)
-    env.connect_pair(l2r, r2l)
-    left.send(seeded_pairs(seed), ticks)
-    right.send(seeded_pairs(seed + 1), ticks)
-    left.pace(PERIOD)
-    right.pace(PERIOD * (1 + 250e-6), delay=env.rng.randint(4, PERIOD))
-    return l2r, r2l
 
 
 async def link_only(env, ticks, timeout=None, samples=None):
@@ -203,7 +173,7 @@ async def apply_frame_packet_lost(dut):
     ticks = 1000
     env = await pair_start(dut, bound_cycles=ticks * PERIOD + 400_000)
     left, right = env.sides
-    l2r, r2l = await pair_up(env, 0x901, ticks)
+    l2r, r2l = await pair_up(env, 0x901, ticks, PERIOD, LATENCY_TICKS)
     await wait_locked(env, env.sides, 800)
     await left.write(regs.SETTINGS, SETTINGS_ONE)
     assert not await left.write(regs.PROPOSE, 1)

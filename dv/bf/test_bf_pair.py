@@ -2,16 +2,16 @@ import statistics
 
 import bf_regs as regs
 import cocotb
-from bf_link import link_pair
 
 from bf_env import (
     PASS_BOUND,
-    BfEnv,
     alignment_errors,
     figure,
     interpolated_index,
     link_settings,
     load_beam,
+    pair_start,
+    pair_up,
     quiet_read_state,
     seeded_pairs,
 )
@@ -21,33 +21,6 @@ PERIOD = 260
 LATENCY_TICKS = 12
 LOCK_FRAMES = 256
 BINAURAL_ADAPT = regs.MODE_BINAURAL | regs.SET_ADAPT | 4 << regs.SET_MU_SHIFT_SHIFT
-
-
-async def pair_start(dut, bound_cycles):
-    env = BfEnv(dut, ("left_", "right_"), ("left", "right"))
-    env.start(bound_cycles)
-    resets = [cocotb.start_soon(side.reset()) for side in env.sides]
-    for task in resets:
-        await task
-    for side in env.sides:
-        side.apb_idle = (0, 4)
-    return env
-
-
-async def pair_up(env, seed, ticks, ppm=250.0, latency_ticks=LATENCY_TICKS, jitter=True, acq_count=4,
-                  timeout=None, redundant=False, **faults):
-    """Both ears with a fixed beam and the link on; the right ear's ticks are ppm slower than the left's."""
-    left, right = env.sides
-    for side, is_left in ((left, True), (right, False)):
-        await load_beam(side)
-        await link_settings(side, PERIOD, acq_count=acq_count, timeout=timeout, left=is_left, redundant=redundant)
-    l2r, r2l = link_pair(seed, latency_ticks * PERIOD, PERIOD if jitter else 0, **faults)
-    env.connect_pair(l2r, r2l)
-    left.send(seeded_pairs(seed), ticks)
-    right.send(seeded_pairs(seed + 1), ticks)
-    left.pace(PERIOD)
-    right.pace(PERIOD * (1 + ppm * 1e-6), delay=env.rng.randint(4, PERIOD))
-    return l2r, r2l
 
 
 def both_locked(env):
@@ -109,7 +82,7 @@ async def lock_rate_offset(dut, ppm):
     ticks = 3400 if ppm > 0 else 800
     env = await pair_start(dut, bound_cycles=ticks * PERIOD + 400_000)
     left, right = env.sides
-    await pair_up(env, 0x100 + int(ppm), ticks, ppm=ppm, acq_count=acq_count)
+    await pair_up(env, 0x100 + int(ppm), ticks, PERIOD, LATENCY_TICKS, ppm=ppm, acq_count=acq_count)
     await wait_both_locked(env, LOCK_FRAMES * FRAME_TICKS)
     first_packet = min(cycle for side in env.sides for _tag, _words, cycle, _last in side.rx.delivered)
     lock_frames = (env.cycle_now() - first_packet) / (PERIOD * FRAME_TICKS)
@@ -130,7 +103,7 @@ async def agreement_no_loss(dut):
     ticks = 1000
     env = await pair_start(dut, bound_cycles=ticks * PERIOD + 400_000)
     left, right = env.sides
-    await pair_up(env, 0x200, ticks)
+    await pair_up(env, 0x200, ticks, PERIOD, LATENCY_TICKS)
     await wait_both_locked(env, 800)
     await left.write(regs.SETTINGS, BINAURAL_ADAPT)
     assert not await left.write(regs.PROPOSE, 1)
@@ -155,7 +128,7 @@ async def agreement_after_loss(dut):
     ticks = 1250
     env = await pair_start(dut, bound_cycles=ticks * PERIOD + 400_000)
     left, right = env.sides
-    l2r, r2l = await pair_up(env, 0x300, ticks, timeout=64)
+    l2r, r2l = await pair_up(env, 0x300, ticks, PERIOD, LATENCY_TICKS, timeout=64)
     await wait_both_locked(env, 800)
     frame = left.ticks // FRAME_TICKS
     l2r.fade(frame, 12)
@@ -183,7 +156,7 @@ async def silence_reacquire(dut):
     ticks = 1700
     env = await pair_start(dut, bound_cycles=ticks * PERIOD + 400_000)
     left, right = env.sides
-    l2r, r2l = await pair_up(env, 0x400, ticks, timeout=6)
+    l2r, r2l = await pair_up(env, 0x400, ticks, PERIOD, LATENCY_TICKS, timeout=6)
     await wait_both_locked(env, 800)
     frame = left.ticks // FRAME_TICKS + 1
     l2r.fade(frame, 10)
@@ -205,7 +178,7 @@ async def peer_reset(dut):
     ticks = 1700
     env = await pair_start(dut, bound_cycles=ticks * PERIOD + 500_000)
     left, right = env.sides
-    await pair_up(env, 0x500, ticks)
+    await pair_up(env, 0x500, ticks, PERIOD, LATENCY_TICKS)
     await wait_both_locked(env, 800)
     await env.wait(env.rng.randint(0, FRAME_TICKS * PERIOD))
     await right.reset()
@@ -225,7 +198,7 @@ async def duplicate_reorder_burst(dut):
     ticks = 1050
     env = await pair_start(dut, bound_cycles=ticks * PERIOD + 400_000)
     left, right = env.sides
-    l2r, r2l = await pair_up(env, 0x600, ticks)
+    l2r, r2l = await pair_up(env, 0x600, ticks, PERIOD, LATENCY_TICKS)
     await wait_both_locked(env, 800)
     frame = left.ticks // FRAME_TICKS + 2
     for offset in range(10):
@@ -250,7 +223,7 @@ async def rx_back_to_back(dut):
     ticks = 450
     env = await pair_start(dut, bound_cycles=ticks * PERIOD + 400_000)
     left, right = env.sides
-    l2r, r2l = await pair_up(env, 0x700, ticks)
+    l2r, r2l = await pair_up(env, 0x700, ticks, PERIOD, LATENCY_TICKS)
     await env.wait_until(lambda: right.board.model.counters["RX_PACKETS"] >= 3)
     now = env.cycle_now()
     l2r.stall(now, now + 3 * FRAME_TICKS * PERIOD + PERIOD // 2)
@@ -271,7 +244,7 @@ async def tx_stall_frame_boundary(dut):
     ticks = 450
     env = await pair_start(dut, bound_cycles=ticks * PERIOD + 400_000)
     left, right = env.sides
-    await pair_up(env, 0x800, ticks)
+    await pair_up(env, 0x800, ticks, PERIOD, LATENCY_TICKS)
     await env.wait_until(lambda: len(left.tx_packets) >= 2)
     await env.wait_until(lambda: left.tx_offer is not None, step=1)
     now = env.cycle_now() + 5

@@ -3,16 +3,19 @@ import statistics
 
 import bf_regs as regs
 import cocotb
-from bf_link import Link, link_pair
+from bf_link import Link
 
 from bf_env import (
-    BfEnv,
     alignment_errors,
     figure,
     link_settings,
     load_beam,
+    pair_start,
+    pair_up,
     quiet_read_state,
     seeded_pairs,
+    single_env,
+    single_start,
     tick_recip,
 )
 from bf_peer import FRAME_TICKS, RemoteClock, ScriptedPeer
@@ -26,18 +29,6 @@ SETTINGS_TWO = regs.MODE_LOCAL | 0x30 << regs.SET_ETA_SHIFT | 5 << regs.SET_MU_S
 
 
 # HARNESS
-def single_env(dut):
-    """One instance (the left one of the pair top) against the scripted peer, the other held in reset."""
-    return BfEnv(dut, ("left_",), ("left",), parked=("right_",))
-
-
-async def single_start(dut, bound_cycles):
-    env = single_env(dut)
-    env.start(bound_cycles)
-    await env.side.reset()
-    return env
-
-
 def attach_peer(env, seed, redundant=False, offset=1000, ppm=250.0, jitter=True):
     side = env.side
     clock = RemoteClock(env.cycle_now() + offset, PERIOD * (1 + ppm * 1e-6), tick_recip(PERIOD), 0)
@@ -56,31 +47,6 @@ async def single_up(env, seed, ticks, redundant=False, timeout=None, acq_count=4
     peer, link = attach_peer(env, seed, redundant=redundant, **peer_args)
     peer.silent.update(silent)
     return peer, link
-
-
-async def pair_start(dut, bound_cycles):
-    env = BfEnv(dut, ("left_", "right_"), ("left", "right"))
-    env.start(bound_cycles)
-    resets = [cocotb.start_soon(side.reset()) for side in env.sides]
-    for task in resets:
-        await task
-    for side in env.sides:
-        side.apb_idle = (0, 4)
-    return env
-
-
-async def pair_up(env, seed, ticks):
-    left, right = env.sides
-    for side, is_left in ((left, True), (right, False)):
-        await load_beam(side)
-        await link_settings(side, PERIOD, acq_count=4, left=is_left)
-    l2r, r2l = link_pair(seed, LATENCY_TICKS * PERIOD, PERIOD)
-    env.connect_pair(l2r, r2l)
-    left.send(seeded_pairs(seed), ticks)
-    right.send(seeded_pairs(seed + 1), ticks)
-    left.pace(PERIOD)
-    right.pace(PERIOD * (1 + 250e-6), delay=env.rng.randint(4, PERIOD))
-    return l2r, r2l
 
 
 def locked(side):
@@ -123,7 +89,7 @@ async def b1_propose_after_peer_reset(dut, order):
     ticks = 2000
     env = await pair_start(dut, bound_cycles=ticks * PERIOD + 600_000)
     left, right = env.sides
-    await pair_up(env, 0xB1, ticks)
+    await pair_up(env, 0xB1, ticks, PERIOD, LATENCY_TICKS)
     await wait_locked(env, env.sides, 800)
     await right.write(regs.SETTINGS, SETTINGS_ONE)
     assert not await right.write(regs.PROPOSE, 1)
@@ -238,7 +204,7 @@ async def b3_crossing_proposals(dut):
     ticks = 1000
     env = await pair_start(dut, bound_cycles=ticks * PERIOD + 400_000)
     left, right = env.sides
-    await pair_up(env, 0xB4, ticks)
+    await pair_up(env, 0xB4, ticks, PERIOD, LATENCY_TICKS)
     await wait_locked(env, env.sides, 800)
     await left.write(regs.SETTINGS, SETTINGS_ONE)
     await right.write(regs.SETTINGS, SETTINGS_TWO)
@@ -327,7 +293,7 @@ async def murphi_reset_while_pending(dut, order):
     ticks = 2000
     env = await pair_start(dut, bound_cycles=ticks * PERIOD + 600_000)
     left, right = env.sides
-    await pair_up(env, 0xC1, ticks)
+    await pair_up(env, 0xC1, ticks, PERIOD, LATENCY_TICKS)
     await wait_locked(env, env.sides, 800)
     await right.write(regs.SETTINGS, SETTINGS_ONE)
     assert not await right.write(regs.PROPOSE, 1)
@@ -362,7 +328,7 @@ async def murphi_second_propose_refused(dut):
     ticks = 1000
     env = await pair_start(dut, bound_cycles=ticks * PERIOD + 400_000)
     left, right = env.sides
-    await pair_up(env, 0xC3, ticks)
+    await pair_up(env, 0xC3, ticks, PERIOD, LATENCY_TICKS)
     await wait_locked(env, env.sides, 800)
     await right.write(regs.SETTINGS, SETTINGS_ONE)
     assert not await right.write(regs.PROPOSE, 1)

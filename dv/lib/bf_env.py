@@ -11,6 +11,7 @@ from cocotb.triggers import ClockCycles, Event, First, RisingEdge, Timer
 
 import bf_regs as regs
 from apb import ApbDriver
+from bf_link import link_pair
 from bf_scoreboard import BfScoreboard
 from clock_reset import PERIOD_PS, ClockReset
 from valid_ready import Throttle
@@ -893,3 +894,43 @@ def interpolated_index(tick_cycles, first_tick=0):
         return first_tick + position + (cycle - start) / (end - start)
 
     return index
+
+
+# HARNESS OF THE TWO-INSTANCE BENCH
+def single_env(dut):
+    """One instance (the left one of the pair top) against the scripted peer, the other held in reset."""
+    return BfEnv(dut, ("left_",), ("left",), parked=("right_",))
+
+
+async def single_start(dut, bound_cycles):
+    env = single_env(dut)
+    env.start(bound_cycles)
+    await env.side.reset()
+    return env
+
+
+async def pair_start(dut, bound_cycles):
+    env = BfEnv(dut, ("left_", "right_"), ("left", "right"))
+    env.start(bound_cycles)
+    resets = [cocotb.start_soon(side.reset()) for side in env.sides]
+    for task in resets:
+        await task
+    for side in env.sides:
+        side.apb_idle = (0, 4)
+    return env
+
+
+async def pair_up(env, seed, ticks, period, latency_ticks, ppm=250.0, jitter=True, acq_count=4, timeout=None,
+                  redundant=False, **faults):
+    """Both ears with a fixed beam and the link on; the right ear's ticks are ppm slower than the left's."""
+    left, right = env.sides
+    for side, is_left in ((left, True), (right, False)):
+        await load_beam(side)
+        await link_settings(side, period, acq_count=acq_count, timeout=timeout, left=is_left, redundant=redundant)
+    l2r, r2l = link_pair(seed, latency_ticks * period, period if jitter else 0, **faults)
+    env.connect_pair(l2r, r2l)
+    left.send(seeded_pairs(seed), ticks)
+    right.send(seeded_pairs(seed + 1), ticks)
+    left.pace(period)
+    right.pace(period * (1 + ppm * 1e-6), delay=env.rng.randint(4, period))
+    return l2r, r2l
