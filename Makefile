@@ -220,13 +220,11 @@ BF_UNIT_BENCHES := lane jbuf
 BF_TOP_MODULES := test_bf_top
 BF_PAIR_MODULES := test_bf_pair test_bf_review test_bf_corners
 BF_PYTHONPATH := $(ROOT)/dv/bf:$(ROOT)/dv/tests/cases
-BF_REGRESS := $(addprefix regress-bf-top-,$(filter $(BF_TOP_MODULES),$(REGRESS_ONLY))) \
-              $(addprefix regress-bf-pair-,$(filter $(BF_PAIR_MODULES),$(REGRESS_ONLY)))
+# Lintel-BF has no regress-only case, so make regress adds nothing for it.
 CI_TESTS += test-bf
-REGRESS_TESTS += $(BF_REGRESS)
 
 .PHONY: lint-bf-verilator lint-bf-slang elab-bf bf-synth model test-bf bf-accuracy test-bf-units \
-        test-bf-top regress-bf $(BF_REGRESS) $(addprefix test-bf-unit-,$(BF_UNIT_BENCHES)) \
+        test-bf-top $(addprefix test-bf-unit-,$(BF_UNIT_BENCHES)) \
         $(addprefix test-bf-top-,$(BF_TOP_MODULES)) $(addprefix test-bf-pair-,$(BF_PAIR_MODULES))
 
 lint-bf-verilator:
@@ -270,16 +268,6 @@ $(addprefix test-bf-top-,$(BF_TOP_MODULES)): test-bf-top-%:
 $(addprefix test-bf-pair-,$(BF_PAIR_MODULES)): test-bf-pair-%:
 	$(CPU_LOG) $(TIER) ci $* $(SIM_COCOTB) $(BUILD)/bf-pair-$* lntl_bf_pair_tb $* $(BF_PYTHONPATH) \
 	  dv/bf/bf_pair.f
-
-regress-bf: $(BF_REGRESS)
-
-$(filter regress-bf-top-%,$(BF_REGRESS)): regress-bf-top-%:
-	$(CPU_LOG) $(TIER) regress $* $(SIM_COCOTB) $(BUILD)/regress-bf-top-$* lntl_bf $* $(BF_PYTHONPATH) \
-	  dv/bf/bf_top.f
-
-$(filter regress-bf-pair-%,$(BF_REGRESS)): regress-bf-pair-%:
-	$(CPU_LOG) $(TIER) regress $* $(SIM_COCOTB) $(BUILD)/regress-bf-pair-$* lntl_bf_pair_tb $* \
-	  $(BF_PYTHONPATH) dv/bf/bf_pair.f
 
 # COVERAGE
 # Every unit bench and top-level module runs as its own target under Verilator, the top-level ones
