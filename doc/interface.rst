@@ -188,7 +188,8 @@ TREADY. A one-beat input stage sits ahead of the buffers. TREADY is low while
 both buffers are full, and a beat that entered the stage before then is held
 there until a buffer frees. A beat whose TUSER ends a
 frame early, or ends the dropping of extra beats, costs one more cycle in
-which TREADY is low. TREADY never depends on TVALID, TDATA or TUSER in the
+which TREADY is low. A beat with another TUSER right after a fourth beat
+without TLAST costs that cycle too. TREADY never depends on TVALID, TDATA or TUSER in the
 same cycle.
 
 Malformed frames
@@ -280,8 +281,10 @@ mask, and the engine enters bypass at that point. The loader reads the
 - A load succeeds when every RRESP was OKAY and the CRC equals CRC_EXPECT.
   The weights become valid and the engine leaves bypass.
 - A CRC mismatch fails the load (CRC_FAIL). An RRESP other than OKAY fails it
-  too (AXI_ERR), once the bursts already issued have drained. After a failed
-  load the weights stay invalid and the engine stays in bypass.
+  too (AXI_ERR), once the bursts already issued have drained. A burst can
+  still be issued in the two cycles after the error beat, and it is drained
+  like the others. After a failed load the weights stay invalid and the
+  engine stays in bypass.
 
 While no load runs, RREADY is held high. R beats that arrive then are dropped
 and counted in STRAY_R.
@@ -325,7 +328,8 @@ that change. A write with no strobe set changes nothing, clears nothing and
 pulses nothing.
 
 Access types used below: RO read-only, RW read-write, W1P write one for a
-one-cycle pulse (reads 0), W1C write one to clear, WC any write clears.
+one-cycle pulse (reads 0), W1C write one to clear, WC any write clears. A WC
+register clears whole on a write with any byte strobe set.
 
 .. list-table::
    :header-rows: 1
@@ -525,8 +529,9 @@ STATUS
      - LOAD_PENDING
      - LOAD was written and the load has not started yet
 
-LOAD_PENDING is set from the cycle after the CTRL write and stays set until
-LOAD_BUSY rises.
+LOAD_PENDING is set from the cycle after the CTRL write, stays set until
+LOAD_BUSY rises, and clears in the cycle after LOAD_BUSY rises, so one read
+can show both bits set.
 
 Interrupt
 ~~~~~~~~~
