@@ -291,7 +291,8 @@ Reset
 -----
 
 While ``rst_ni`` is low, and during the 128-cycle clear walk that follows,
-every TREADY and PREADY is low, no TVALID is raised and irq_o is low. After
+every TREADY and PREADY is low, no TVALID is raised and irq_o is low. Every
+TVALID is low while ``rst_ni`` is low, from the first reset cycle on. After
 the walk every register holds its reset value, the forward path is in
 prefill, the histories and both coefficient banks are zero, and the FIFOs are
 empty. A transfer offered in the first cycle after the walk is accepted,

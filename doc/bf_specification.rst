@@ -95,7 +95,8 @@ settings of the tick are the active settings after the tick's apply point
    then filters with the updated coefficient. For k = 0..63, w_k =
    sat32(w_k + d_k - l_k) with d_k from s[n-1] and b[n-1-k] (below) and the
    leak l_k = w_k >> LEAK_SHIFT (arithmetic shift) when LEAK_SHIFT is not 0
-   and s[n-1] was allowed, else 0. The filter coefficient is wq_k =
+   and s[n-1] was allowed, else 0. l_k uses the LEAK_SHIFT of tick n-1,
+   which formed s[n-1]. The filter coefficient is wq_k =
    sat18(rnd(w_k, 14)), the sum is acc = sum over k of wq_k b[n-k], and
    z[n] = sat16(y_d[n] - rnd(acc, 16)).
 #. The step s[n] is formed from z[n] and P_b[n] for the next pass.
@@ -308,7 +309,8 @@ Otherwise, in order:
 #. The measurement and the loop, then the RX table entry, for a packet that
    is newer than every packet before it. The measurement's lookup of
    ECHO_SEQ in the TX table also tells the agreement whether the packet
-   echoes a packet sent since this side's reset.
+   echoes a packet sent since this side's reset. When the measurement makes
+   the state LOST, the packet's later steps still run, after the clearing.
 #. The agreement fields of a packet that is newer than every packet before
    it (see the agreement rules), and the PEER register takes its epochs. Older packets are never used for
    agreement, so a side never takes an older view of its peer.
@@ -428,7 +430,7 @@ in this order:
 
 #. From a non-fresh packet, a fresh side takes the peer active as it stands,
    whatever its epoch, and clears FRESH. A pending it holds that is not
-   newer than the new active is dropped.
+   newer than the new active is dropped. This is an apply.
 #. The peer active, from a non-fresh packet only:
 
    - The same epoch as the active with other settings: the side that does
@@ -489,7 +491,8 @@ Modes and crossfade
 
 The effective mode is the active MODE, except that binaural falls back to
 local while the link is not LOCKED. MODE 3 cannot be written locally, and a
-MODE 3 that arrives in a peer's settings word is taken as local. When the effective mode of a tick
+MODE 3 that arrives in a peer's settings word is stored as received and
+acts as local. When the effective mode of a tick
 differs from the fade target, a crossfade starts at that tick from the fade
 target (the mode just reached, when a fade is cut short) to the new mode.
 For the 32 ticks k = 1..32 of the fade, o = sat16(o_from + rnd((o_to -
@@ -507,7 +510,8 @@ TX packets
   cleared is still sent, but no TX timestamp is recorded while LINK_EN is
   clear. Its payload is the frame buffer, and with
   CTRL.REDUNDANT (sampled at that tick) its redundant copy is the frame
-  buffer of the frame before, whether that frame was sent or not.
+  buffer of the frame before, whether that frame was sent or not. Positions
+  that no tick has written since a TICK_COUNT write carry undefined samples.
 - The TX side holds one packet in progress and one waiting. A packet is in
   progress from the cycle its first word is offered (TVALID rises) until its
   last word leaves. A packet is offered in the cycle after it is queued when
