@@ -56,11 +56,20 @@ module lntl_afc_csr_chk
   logic quiet;
   assign quiet = reset_seen_q && (!rst_ni && !running_q || rst_ni && win_clearing);
 
+  // The register block ignores PADDR bits 1:0, so every compare takes the word address.
+  localparam int unsigned ByteSelW = 2;  // PADDR bits inside a word
+
   logic access;
+  logic [ApbAddrW-1:0] word_addr;
+  logic coef_data;
   logic window_access;
+  logic unused_bits;
 
   assign access = psel && penable;
-  assign window_access = access && paddr == AddrCoefData;
+  assign word_addr = {paddr[ApbAddrW-1:ByteSelW], ByteSelW'(0)};
+  assign coef_data = word_addr == AddrCoefData;
+  assign window_access = access && coef_data;
+  assign unused_bits = ^paddr[ByteSelW-1:0];
 
   // RESET AND CLEAR
   a_no_pready_in_reset :
@@ -88,7 +97,7 @@ module lntl_afc_csr_chk
 
   a_no_wait_state :
   assert property (@(posedge clk_i) disable iff (!checks_on)
-      access && paddr != AddrCoefData && !win_clearing |-> pready)
+      access && !coef_data && !win_clearing |-> pready)
   else $error("register access outside COEF_DATA took a wait state");
 
   // SETTINGS
