@@ -87,6 +87,10 @@ Test plan
    * - ``test_afc_corners.window_at_pass_end``
      - host writes in the last cycle of a pass and reads in the first cycle
        after it
+   * - ``test_afc_corners.register_aliases``
+     - COEF_ADDR, COEF_DATA, every setting, ID and unmapped words accessed
+       with PADDR bits 1:0 from 1 to 3 after the clear walk, with the data
+       read back and COEF_ADDR compared against the model
    * - ``test_afc_corners.mode_toggles``
      - EN, PROBE and ADAPT toggled in mid-stream
    * - ``test_afc_corners.outputs_stalled``

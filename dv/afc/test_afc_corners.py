@@ -4,7 +4,7 @@ from afc_model import AfcModel
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from afc_env import ENABLED, PASS_BOUND, AfcEnv, level
-from afc_stimulus import HostTraffic, white_forward, white_samples
+from afc_stimulus import UNMAPPED, HostTraffic, white_forward, white_samples
 
 COEF_MAX = 0x7FFFFFFF
 COEF_MIN = -0x80000000
@@ -248,6 +248,58 @@ async def window_at_pass_end(dut):
             env.log.info("COEF_DATA %s set up %d cycles after a transfer waited %d cycles",
                          "write" if write else "read", start_edge, wait)
     await env.wait_ticks()
+    await env.check_final()
+    env.finish()
+
+
+# REGISTER ALIASES
+def alias(rng, addr):
+    return addr | rng.randint(1, 3)
+
+
+@cocotb.test()
+async def register_aliases(dut):
+    """COEF_ADDR, COEF_DATA, the settings, ID and unmapped words accessed with PADDR bits 1:0 from 1 to 3."""
+    env = await start(dut, bound_cycles=100_000)
+    rng = env.rng
+    model = env.model
+
+    # window from COEF_ADDR = 0, then from random words
+    for first in [0] + [rng.randrange(256) for _ in range(3)]:
+        values = [rng.getrandbits(32) for _ in range(rng.randint(2, 8))]
+        assert not await env.write(alias(rng, regs.COEF_ADDR), first)
+        for value in values:
+            assert not await env.write(alias(rng, regs.COEF_DATA), value)
+        seen = await env.read(alias(rng, regs.COEF_ADDR))
+        expected = model.read(regs.COEF_ADDR)[0]
+        if seen != expected or expected != (first + len(values)) % 256:
+            env.board.error(f"COEF_ADDR {seen:#x} after {len(values)} writes from {first:#x}, model {expected:#x}")
+        assert not await env.write(alias(rng, regs.COEF_ADDR), first)
+        for tap, value in enumerate(values):
+            seen = await env.read(alias(rng, regs.COEF_DATA))
+            if seen != value:
+                env.board.error(f"COEF_DATA word {(first + tap) % 256:#x} read {seen:#010x}, written {value:#010x}")
+        seen = await env.read(alias(rng, regs.COEF_ADDR))
+        if seen != model.read(regs.COEF_ADDR)[0]:
+            env.board.error(f"COEF_ADDR {seen:#x} after the readback, model {model.read(regs.COEF_ADDR)[0]:#x}")
+
+    # settings, ID and unmapped words
+    for addr, (mask, _reset) in regs.SETTINGS.items():
+        if addr == regs.COEF_ADDR:
+            continue
+        low, high = regs.RANGES.get(addr, (0, mask))
+        value = rng.randint(low, high)
+        assert not await env.write(alias(rng, addr), value)
+        seen = await env.read(alias(rng, addr))
+        if seen != value & mask or seen != model.read(addr)[0]:
+            env.board.error(f"setting {addr:#05x} read {seen:#x}, written {value:#x} under mask {mask:#x}")
+    if await env.read(alias(rng, regs.ID)) != regs.ID_VALUE:
+        env.board.error("ID differs at an alias")
+    for addr in UNMAPPED:
+        _data, err = await env.apb.transfer(alias(rng, addr), False)
+        if not err:
+            env.board.error(f"no PSLVERR on a read at {addr:#05x}")
+
     await env.check_final()
     env.finish()
 
