@@ -291,7 +291,7 @@ class AfcEnv:
             if self._outputs_full():
                 board.error(f"cycle {cycle}: microphone transfer taken with {OUT_DEPTH} beats waiting on an output")
         if self.gap_start is not None:
-            if self._outputs_full() or (level(dut.s_apb_psel) and word(dut.s_apb_paddr) == regs.COEF_DATA):
+            if self._outputs_full() or (level(dut.s_apb_psel) and word(dut.s_apb_paddr) & regs.ADDR_MASK == regs.COEF_DATA):
                 self.gap_clean = False
             if ready:
                 clean = self.gap_clean and cycle - self.last_probe_write > PROBE_HOLD + 1
@@ -315,7 +315,7 @@ class AfcEnv:
                 self.apb_start = cycle
             if level(dut.s_apb_pready):
                 write = level(dut.s_apb_pwrite)
-                addr = word(dut.s_apb_paddr)
+                addr = word(dut.s_apb_paddr) & regs.ADDR_MASK
                 apb = (
                     write,
                     addr,
