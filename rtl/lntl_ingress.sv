@@ -64,6 +64,8 @@ module lntl_ingress
   seq_t expect_q;
   logic expect_valid_q;
   logic flush_pending_q;
+  logic flush_pending_d;
+  logic flush_later_q;  // request owed to a frame after the staged beat
   logic take_flush;
   seq_t gap;
   logic check;
@@ -106,7 +108,7 @@ module lntl_ingress
       stage_valid_q <= 1'b1;
       stage_user_q  <= s_axis_tuser;
       stage_last_q  <= s_axis_tlast;
-      stage_flush_q <= flush_pending_q || regs.flush_req;
+      stage_flush_q <= flush_pending_d;
     end else if (stage_take) begin
       stage_valid_q <= 1'b0;
     end
@@ -254,6 +256,10 @@ module lntl_ingress
   // SEQUENCE CHECK
   // A host flush goes to the first frame whose first beat reaches the port
   // after the request. A beat already waiting in the stage does not take it.
+  // A request that comes while the staged beat is owed an earlier one waits in
+  // flush_later_q and becomes pending when that beat starts its frame. A beat
+  // takes its tag from the next pending value, so one that enters as the staged
+  // beat starts its frame does not also claim the flush that frame has taken.
   assign take_flush = flush_pending_q && stage_flush_q;
   assign gap = stage_user_q - expect_q;
   assign check = expect_valid_q && !take_flush;
@@ -272,13 +278,27 @@ module lntl_ingress
     end
   end
 
+  always_comb begin
+    flush_pending_d = flush_pending_q;
+    if (start && take_flush) begin
+      flush_pending_d = flush_later_q;
+    end
+    if (regs.flush_req) begin
+      flush_pending_d = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       flush_pending_q <= 1'b0;
-    end else if (regs.flush_req) begin
-      flush_pending_q <= 1'b1;
-    end else if (start && take_flush) begin
-      flush_pending_q <= 1'b0;
+      flush_later_q   <= 1'b0;
+    end else begin
+      flush_pending_q <= flush_pending_d;
+      if (stage_take) begin
+        flush_later_q <= 1'b0;
+      end else if (regs.flush_req && stage_valid_q && take_flush) begin
+        flush_later_q <= 1'b1;
+      end
     end
   end
 
