@@ -25,11 +25,16 @@ module lntl_ingress_chk
     input err_rec_t                log_rec,
     input logic     [LogDropW-1:0] log_drop,
 
+    // HOST FLUSH
+    input logic flush_req,
+
     // INTERNAL
     input logic [1:0] full,
     input logic       wr_ptr,
     input logic       start,
-    input logic       close
+    input logic       close,
+    input logic       stage_take,
+    input logic       take_flush
 );
 
   localparam logic [Events-1:0] IngressKinds = Events'(
@@ -42,6 +47,13 @@ module lntl_ingress_chk
   /* verilator lint_on PROCASSINIT */
   logic checks_on;
 
+  // HOST FLUSH REFERENCE
+  logic beat_in;
+  logic stage_pass;  // staged beat leaves without starting a frame
+  logic owed_next;
+  logic owed_port_q;  // flush owed to the next beat transferred
+  logic owed_stage_q;  // flush owed to the staged beat if it starts a frame
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       reset_seen_q <= 1'b1;
@@ -49,6 +61,29 @@ module lntl_ingress_chk
   end
 
   assign checks_on = rst_ni && reset_seen_q;
+
+  // HOST FLUSH REFERENCE
+  // The owed flush rides on the beats instead of staying pending, so the model
+  // does not share the intake's bookkeeping. A beat transferred in the cycle of
+  // the request pulse is one cycle past the access phase and takes the flush.
+  assign beat_in = s_axis_tvalid && s_axis_tready;
+  assign stage_pass = stage_take && !start;
+  assign owed_next = owed_port_q || flush_req || (stage_pass && owed_stage_q);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      owed_port_q  <= 1'b0;
+      owed_stage_q <= 1'b0;
+    end else if (beat_in) begin
+      owed_port_q  <= 1'b0;
+      owed_stage_q <= owed_next;
+    end else begin
+      owed_port_q <= owed_next;
+      if (stage_take) begin
+        owed_stage_q <= 1'b0;
+      end
+    end
+  end
 
   // RESET
   a_no_ready_in_reset :
@@ -104,6 +139,15 @@ module lntl_ingress_chk
   assert property (@(posedge clk_i) disable iff (!checks_on) start || close |-> !full[wr_ptr])
   else $error("frame written into a full buffer");
 
+  // HOST FLUSH
+  a_host_flush_taken :
+  assert property (@(posedge clk_i) disable iff (!checks_on) start && owed_stage_q |-> take_flush)
+  else $error("frame did not take the host flush owed to it");
+
+  a_host_flush_owed :
+  assert property (@(posedge clk_i) disable iff (!checks_on) start && take_flush |-> owed_stage_q)
+  else $error("frame took a host flush requested after its first beat");
+
   // EVENTS
   a_own_kinds :
   assert property (@(posedge clk_i) disable iff (!checks_on) (inc & ~IngressKinds) == '0)
@@ -127,6 +171,9 @@ module lntl_ingress_chk
   cover property (@(posedge clk_i) disable iff (!checks_on) inc[EvFrameBad]);
   c_log_wait :
   cover property (@(posedge clk_i) disable iff (!checks_on) log_valid && !log_ready);
+  c_flush_behind_stage :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      flush_req && owed_stage_q && !stage_take);
 
 endmodule
 
@@ -147,8 +194,11 @@ bind lntl_ingress lntl_ingress_chk u_ingress_chk (
     .log_ready    (events.log_ready),
     .log_rec      (events.log_rec),
     .log_drop     (events.log_drop),
+    .flush_req    (regs.flush_req),
     .full         (full_q),
     .wr_ptr       (wr_ptr_q),
     .start        (start),
-    .close        (close)
+    .close        (close),
+    .stage_take   (stage_take),
+    .take_flush   (take_flush)
 );
