@@ -1,9 +1,12 @@
+import collections
 import copy
+import random
 
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import stimulus
+from flush_order import FlushOrder
 from ram_access import kv_line_of, word_bit
 from lntl_model import IMAGE_LINES, PAGE_SLOTS
 from top_env import LOAD_BASE, image_crc, start_env
@@ -22,6 +25,12 @@ STREAM_LINE = 128 + 2 * 1028 + 2 + 40  # a row of Wq in layer 2
 RESTART_LINE = 0
 LOAD_MIDWAY = 8_000  # cycles into a load, long after the loader wrote line 0
 RESTART_WINDOW = 1_000  # far shorter than a scrub pass
+STAGE_SEQ = 100
+STAGE_WAIT = 29  # cycles from the held first beat to the second FLUSH write
+STREAM_SEED = 0x5EA1
+STREAM_FRAMES = 18
+STREAM_HOLD = (100, 20_000)  # mask output holds in cycles, some longer than a frame
+STREAM_HOLD_GAP = (12_000, 30_000)  # longer than a frame, so that two holds never run into one
 
 
 # HELPERS
@@ -542,3 +551,148 @@ async def weight_ue_reported_once(dut):
     await env.wait_frame_quiet()
     env.check()
     assert not problems, " | ".join(problems)
+
+
+# HOST FLUSH WHILE A FIRST BEAT WAITS IN THE INPUT STAGE
+async def flush_write(env, setup_edges):
+    """A CTRL write of FLUSH alone whose setup phase starts `setup_edges` rising edges from now."""
+    for _ in range(setup_edges):
+        await RisingEdge(env.clock_reset.clk)
+    _, error = await env.apb.transfer(env.reg("CTRL"), True, env.field("CTRL", "FLUSH"), aligned=True)
+    assert not error, "PSLVERR on the CTRL write"
+
+
+def describe_writes(order):
+    return ", ".join(
+        f"{write.cycle} (latest first beat {write.latest.seq if write.latest else None} at offset "
+        f"{write.offset()}, {'held' if write.held() else 'not held'}, taken by "
+        f"{write.frame.seq if write.frame else None})"
+        for write in order.writes
+    )
+
+
+def empty_window(prediction):
+    return all(not heads for layer in prediction.window for heads in layer)
+
+
+def replay(engine, frames, flushed):
+    """Mask bytes of the frames on a copy of the model, with a flush on the frames in `flushed`."""
+    engine = copy.deepcopy(engine)
+    return [bytes(engine.frame(frame.seq, frame.features, flush=frame in flushed).data) for frame in frames]
+
+
+@cocotb.test()
+async def flush_while_first_beat_held(dut):
+    """Frames back up behind a running one until a first beat waits in the input stage with TREADY low.
+    A FLUSH written before that beat goes to its frame, and a second FLUSH written while it waits goes
+    to the frame after. Both frames must attend an empty cache, and every mask is checked
+    bit-exactly against the model."""
+    image = stimulus.weights_image("b")
+    frames = iter(stimulus.features("tones_b"))
+    env = await start_env(dut, bound_cycles=LOAD_CYCLES + 12 * FRAME_CYCLES)
+    await env.load(image, expect_ok=True)
+    order = FlushOrder(env)
+    seq = STAGE_SEQ
+    for _ in range(4):
+        order.send(seq, next(frames))
+        seq += 1
+    await env.wait_frame_quiet()
+
+    # the first frame runs, the next two fill the buffers and the fourth waits in the stage
+    before = copy.deepcopy(env.board.engine)
+    stream = [order.send(seq + k, next(frames)) for k in range(6)]
+    filling, held, after = stream[2], stream[3], stream[4]
+    await filling.started.wait()
+    await flush_write(env, 2)
+    await held.started.wait()
+    await flush_write(env, STAGE_WAIT - 1)
+    await env.wait_frame_quiet()
+    order.check()
+
+    env.log.info("first beats: %s", ", ".join(f"{frame.seq} at {frame.first_cycle}" for frame in stream))
+    env.log.info("FLUSH access phases: %s", describe_writes(order))
+    env.log.info("frame %d waited %s cycles in the stage", held.seq, held.stage_cycles())
+    if env.board.errors:
+        # Name the outcome the masks match, for the failure report only.
+        seen = [mask.data for mask, _ in env.board.history[-len(stream):]]
+        outcomes = (
+            ("the second FLUSH lost", [held]),
+            ("the first FLUSH lost", [after]),
+            ("both FLUSH writes lost", []),
+        )
+        for name, flushed in outcomes:
+            env.log.info("masks match the model with %s: %s", name, replay(before, stream, flushed) == seen)
+    first, second = order.writes
+    assert first.frame is held, f"the first FLUSH did not reach frame {held.seq}: {describe_writes(order)}"
+    assert second.latest is held and second.held(), (
+        f"frame {held.seq}'s first beat was not waiting in the stage at the second FLUSH: {describe_writes(order)}"
+    )
+    assert second.frame is after, f"the second FLUSH did not reach frame {after.seq}: {describe_writes(order)}"
+    assert [frame.seq for frame in order.frames if frame.flush] == [held.seq, after.seq]
+    predictions = {mask.seq: prediction for mask, prediction in env.board.history}
+    assert empty_window(predictions[held.seq]) and empty_window(predictions[after.seq]), (
+        "model window of a flushed frame is not empty"
+    )
+    env.check()
+
+
+async def hold_masks(env, rng):
+    while True:
+        await env.cycles(rng.randint(*STREAM_HOLD_GAP))
+        cycles = rng.randint(*STREAM_HOLD)
+        env.sink.hold(cycles)
+        await env.cycles(cycles)
+
+
+@cocotb.test()
+async def flush_after_every_first_beat(dut):
+    """A stream of backed-up frames with a FLUSH written one or two cycles, or a few, after most first
+    beats, and the mask output held at times. Each write goes to a frame by the cycles seen at the
+    ports, and every mask is checked bit-exactly against the model."""
+    rng = random.Random(STREAM_SEED)
+    image = stimulus.weights_image("a")
+    frames = iter(stimulus.features("tones_a"))
+    holds = STREAM_FRAMES * STREAM_HOLD[1]
+    env = await start_env(dut, bound_cycles=LOAD_CYCLES + (STREAM_FRAMES + 5) * FRAME_CYCLES + holds)
+    await env.load(image, expect_ok=True)
+    order = FlushOrder(env)
+    seq = 0x2A10
+    for _ in range(3):
+        order.send(seq, next(frames))
+        seq += 1
+    await env.wait_frame_quiet()
+
+    stream = [order.send(seq + k, next(frames)) for k in range(STREAM_FRAMES)]
+    holding = cocotb.start_soon(hold_masks(env, random.Random(STREAM_SEED + 1)))
+    # Modes place the access phase against the first beat when it moves on presentation: before is
+    # one cycle ahead of it, same is its cycle and presented is one cycle after. The last frame gets
+    # no write after it, since no frame would take it.
+    for index, frame in enumerate(stream[:-1]):
+        mode = rng.choices(("none", "before", "same", "presented", "after"), weights=(2, 1, 1, 2, 4))[0]
+        if index > 0 and mode in ("before", "same", "presented"):
+            beat = {"before": 1, "same": 2, "presented": 3}[mode]
+            await stream[index - 1].beat_seen[beat].wait()
+            await flush_write(env, 1)
+            if mode == "before":
+                continue
+        await frame.started.wait()
+        if mode == "after" or (mode == "presented" and index == 0):
+            await flush_write(env, rng.choice((1, 1, 1, rng.randint(2, 5))))
+    await env.wait_frame_quiet()
+    holding.cancel()
+    order.check()
+
+    offsets = collections.Counter((write.offset(), write.held()) for write in order.writes)
+    flushed = [frame.seq for frame in order.frames[3:] if frame.flush]
+    merged = [frame.seq for frame in order.frames if len(frame.writes) > 1]
+    env.log.info("%d FLUSH writes, by (offset from the latest first beat, held in the stage): %s",
+                 len(order.writes), sorted(offsets.items(), key=str))
+    env.log.info("FLUSH access phases: %s", describe_writes(order))
+    env.log.info("stream frames flushed: %s; frames that took several writes: %s", flushed, merged)
+    env.log.info("stage waits: %s", [frame.stage_cycles() for frame in stream])
+    held_close = sum(count for (offset, held), count in offsets.items() if held and offset in (1, 2))
+    assert held_close >= 3, f"only {held_close} writes one or two cycles after a first beat held in the stage"
+    assert offsets[(0, False)], "no write in the cycle of a first beat"
+    assert merged, "no frame took several writes"
+    assert 0 < len(flushed) < STREAM_FRAMES, f"flushed stream frames: {flushed}"
+    env.check()
