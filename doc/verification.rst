@@ -92,7 +92,11 @@ Test plan
      - ``make test-top-test_top_regs``
    * - review cases
      - a scrubber error meeting a load start, a host flush on a frame aborted
-       before its begin, the deadline swept over a whole frame
+       before its begin, the deadline swept over a whole frame, and a second
+       host flush written while a first beat waits in the input stage, once
+       directed and after most first beats of a backed-up random stream. A
+       port monitor gives each frame its flush from the cycles of the CTRL
+       write and of the first beats
      - ``make test-top-test_top_review``,
        ``make test-top-test_top_review_deadline``
    * - cover points
