@@ -65,6 +65,12 @@ package lntl_bf_pkg;
   localparam int unsigned EpsW = 24;  // units of 2^-32 tick per tick
   localparam int unsigned EpsStepShift = 8;  // epsilon to theta units
   localparam int unsigned GainW = 5;
+  localparam int unsigned GearW = 2;  // 0 acquisition to 3 tracking
+  localparam int unsigned GearFirstShift = 3;  // gear 1 above ACQ_COUNT / 8
+  localparam int unsigned GearSecondShift = 2;  // gear 2 above ACQ_COUNT / 4
+  localparam int unsigned GearTrackShift = 1;  // tracking gains above ACQ_COUNT / 2
+  localparam int unsigned KpGearStep = 1;  // KP_ACQ step per gear, capped at KP
+  localparam int unsigned KiGearStep = 2;  // KI_ACQ step per gear, capped at KI
   localparam int unsigned TolW = 16;  // units of 2^-8 tick
   localparam int unsigned MeasCountW = 8;
   localparam int unsigned RunW = 5;
@@ -130,6 +136,14 @@ package lntl_bf_pkg;
 
   localparam logic SideLeft = 1'b1;
   localparam logic SideRight = 1'b0;
+
+  // GEARS OF THE LOOP
+  typedef enum logic [GearW-1:0] {
+    GearAcquire = 2'd0,
+    GearFirst   = 2'd1,
+    GearSecond  = 2'd2,
+    GearTrack   = 2'd3
+  } gear_e;
 
   // LINK STATES
   typedef enum logic [1:0] {

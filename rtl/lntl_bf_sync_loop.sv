@@ -68,6 +68,7 @@ module lntl_bf_sync_loop
   typedef logic signed [DiffW-1:0] diff_t;
   typedef logic signed [IncW-1:0] inc_t;
   typedef logic signed [IncClampW-1:0] inc_clamp_t;
+  typedef logic [GainW:0] gain_sum_t;
 
   // STATE
   theta_t theta_q;
@@ -241,14 +242,74 @@ module lntl_bf_sync_loop
     end
   end
 
-  // MEASUREMENT 4: E
-  theta_t error_q;
+  // MEASUREMENT 4: E AND THE GEAR
+  // The step is added on one more bit, so that a base near the top is capped instead of wrapping.
+  function automatic logic [GainW-1:0] capped(input logic [GainW-1:0] base, input gain_sum_t step,
+                                              input logic [GainW-1:0] cap);
+    gain_sum_t sum;
+    sum = {1'b0, base} + step;
+    return (sum < {1'b0, cap}) ? sum[GainW-1:0] : cap;
+  endfunction
 
+  theta_t error_q;
+  logic above_first;
+  logic above_second;
+  logic above_track;
+  gear_e gear;
+  logic [GainW-1:0] kp_gear;
+  logic [GainW-1:0] ki_gear;
+  logic [GainW-1:0] kp_used_q;
+  logic [GainW-1:0] ki_used_q;
+  logic acq_done_q;  // m >= ACQ_COUNT
+
+  // The bounds nest, so the highest one passed gives the gear.
+  assign above_first  = count_next_q > (acq_count_i >> GearFirstShift);
+  assign above_second = count_next_q > (acq_count_i >> GearSecondShift);
+  assign above_track  = count_next_q > (acq_count_i >> GearTrackShift);
+
+  always_comb begin
+    if (above_track) begin
+      gear = GearTrack;
+    end else if (above_second) begin
+      gear = GearSecond;
+    end else if (above_first) begin
+      gear = GearFirst;
+    end else begin
+      gear = GearAcquire;
+    end
+  end
+
+  always_comb begin
+    unique case (gear)
+      GearAcquire: begin
+        kp_gear = kp_acq_i;
+        ki_gear = ki_acq_i;
+      end
+      GearFirst: begin
+        kp_gear = capped(kp_acq_i, gain_sum_t'(KpGearStep), kp_i);
+        ki_gear = capped(ki_acq_i, gain_sum_t'(KiGearStep), ki_i);
+      end
+      GearSecond: begin
+        kp_gear = capped(kp_acq_i, gain_sum_t'(2 * KpGearStep), kp_i);
+        ki_gear = capped(ki_acq_i, gain_sum_t'(2 * KiGearStep), ki_i);
+      end
+      GearTrack: begin
+        kp_gear = kp_i;
+        ki_gear = ki_i;
+      end
+    endcase
+  end
+
+  // The gains and ACQ_COUNT are taken once, here, so that a host write during the measurement
+  // cannot give it the gains of one value and the lock check of another.
   always_ff @(posedge clk_i) begin
     if (meas_q[4]) begin
       error_q <= {
         theta_meas[ThetaW-1:HalfW] - theta_q[ThetaW-1:HalfW] - half_t'(error_borrow_q), error_low_q
       };
+      kp_used_q <= kp_gear;
+      ki_used_q <= ki_gear;
+      acq_done_q <= count_next_q >= acq_count_i;
     end
   end
 
@@ -270,24 +331,17 @@ module lntl_bf_sync_loop
     return !upper_ones || TolHighW'(middle) < (TolHighW'(1 << TolW) - TolHighW'(tol));
   endfunction
 
-  logic acq_gains;
-  logic [GainW-1:0] kp_used;
-  logic [GainW-1:0] ki_used;
-  logic beyond_unlock_q;
-  logic beyond_lock_q;
+  logic   beyond_unlock_q;
+  logic   beyond_lock_q;
   theta_t corr_raw_q;
-  inc_t inc_raw_q;
-
-  assign acq_gains = count_next_q <= acq_count_i;
-  assign kp_used   = acq_gains ? kp_acq_i : kp_i;
-  assign ki_used   = acq_gains ? ki_acq_i : ki_i;
+  inc_t   inc_raw_q;
 
   always_ff @(posedge clk_i) begin
     if (meas_q[5]) begin
       beyond_unlock_q <= beyond(error_q, unlock_tol_i);
       beyond_lock_q <= beyond(error_q, lock_tol_i);
-      corr_raw_q <= theta_t'(signed'(error_q) >>> kp_used);
-      inc_raw_q <= inc_t'(signed'({error_q, {EpsStepShift{1'b0}}}) >>> ki_used);
+      corr_raw_q <= theta_t'(signed'(error_q) >>> kp_used_q);
+      inc_raw_q <= inc_t'(signed'({error_q, {EpsStepShift{1'b0}}}) >>> ki_used_q);
     end
   end
 
@@ -343,7 +397,7 @@ module lntl_bf_sync_loop
     end else if (meas_q[6]) begin
       fed_q <= fed;
       outlier_q <= outlier;
-      lock_q <= fed && acquiring_i && count_next_q >= acq_count_i && run_next == RunFull;
+      lock_q <= fed && acquiring_i && acq_done_q && run_next == RunFull;
       lose_q <= outlier && outliers_next == OutlierLast;
     end
   end
