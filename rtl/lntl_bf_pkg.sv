@@ -300,8 +300,8 @@ package lntl_bf_pkg;
   localparam logic [GainW-1:0] KpAcqReset = 5'd3;
   localparam logic [GainW-1:0] KiAcqReset = 5'd11;
   localparam logic [GainW-1:0] KpReset = 5'd5;
-  localparam logic [GainW-1:0] KiReset = 5'd15;
-  localparam logic [AcqCountW-1:0] AcqCountReset = 8'd96;
+  localparam logic [GainW-1:0] KiReset = 5'd16;
+  localparam logic [AcqCountW-1:0] AcqCountReset = 8'd160;
   localparam logic [TimeoutW-1:0] LinkTimeoutReset = 8'd32;
   localparam logic [TolW-1:0] LockTolReset = 16'd384;  // 1.5 ticks
   localparam logic [TolW-1:0] UnlockTolReset = 16'd1024;  // 4 ticks
