@@ -7,5 +7,6 @@ lntl_bf_tx_chk.sv
 lntl_bf_rx_chk.sv
 lntl_bf_jbuf_chk.sv
 lntl_bf_sync_chk.sv
+lntl_bf_sync_loop_chk.sv
 lntl_bf_agree_chk.sv
 lntl_bf_csr_chk.sv
