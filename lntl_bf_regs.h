@@ -64,8 +64,8 @@
 #define LNTL_BF_TICK_RECIP_RESET             504u         /* 16 kHz at 533 MHz */
 #define LNTL_BF_TICK_COUNT_RESET             0u
 #define LNTL_BF_LEAD_RESET                   8u
-#define LNTL_BF_LOOP_GAINS_RESET             0x0F050B03u
-#define LNTL_BF_ACQ_COUNT_RESET              96u
+#define LNTL_BF_LOOP_GAINS_RESET             0x10050B03u  /* KP_ACQ 3, KI_ACQ 11, KP 5, KI 16 */
+#define LNTL_BF_ACQ_COUNT_RESET              160u         /* gear bounds 20, 40, 80 */
 #define LNTL_BF_LINK_TIMEOUT_RESET           32u
 #define LNTL_BF_TOLERANCE_RESET              0x04000180u  /* LOCK_TOL 1.5 ticks, UNLOCK_TOL 4 ticks */
 #define LNTL_BF_SETTINGS_RESET               0x00000040u  /* local, no adaptation, MU_SHIFT 4, no leak, ETA 0 */

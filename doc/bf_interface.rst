@@ -240,13 +240,15 @@ the link and the loop, which are sampled when they are used.
    * - 0x024
      - LOOP_GAINS
      - RW
-     - 0x0F050B03
-     - bits 4:0 KP_ACQ, bits 12:8 KI_ACQ, bits 20:16 KP, bits 28:24 KI
+     - 0x10050B03
+     - bits 4:0 KP_ACQ, bits 12:8 KI_ACQ (gear 0), bits 20:16 KP, bits 28:24
+       KI (tracking, and the cap of gears 1 and 2)
    * - 0x028
      - ACQ_COUNT
      - RW
-     - 96
-     - bits 7:0, measurements after the snap before LOCKED is possible
+     - 160
+     - bits 7:0, measurements after the snap before LOCKED is possible. Its
+       eighth, quarter and half are the gear bounds of the loop.
    * - 0x02C
      - LINK_TIMEOUT
      - RW

@@ -196,14 +196,53 @@ signed.
 - While LOCKED, a measurement with |e| > UNLOCK_TOL 2^16 is an outlier. It
   is counted in OUTLIERS and not fed to the loop, and the fourth outlier in a
   row makes the state LOST. Any other measurement clears the outlier run.
-- A fed measurement uses KP_ACQ and KI_ACQ while m <= ACQ_COUNT, and KP and
-  KI after that. theta = theta + clamp(e >> KP, -2^22, 2^22) modulo 2^48,
-  and epsilon = clamp(epsilon + ((e 2^8) >> KI), -2^22, 2^22). The shifts are
-  arithmetic.
+- A fed measurement uses the gains (kp, ki) of its gear (below). theta =
+  theta + clamp(e >> kp, -2^22, 2^22) modulo 2^48, and epsilon =
+  clamp(epsilon + ((e 2^8) >> ki), -2^22, 2^22). The shifts are arithmetic.
 - The in-tolerance run counts fed measurements with |e| <= LOCK_TOL 2^16 in a
   row, saturating at 16, and is cleared by any other.
 - In ACQUIRE, when m >= ACQ_COUNT and the run is 16 after a measurement, the
   state becomes LOCKED.
+
+The gear g of a measurement is the number of the bounds ACQ_COUNT >> 3,
+ACQ_COUNT >> 2 and ACQ_COUNT >> 1 that m exceeds, with m already
+incremented for that measurement. The gains narrow from gear to gear:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Gear
+     - kp
+     - ki
+   * - 0
+     - KP_ACQ
+     - KI_ACQ
+   * - 1
+     - min(KP_ACQ + 1, KP)
+     - min(KI_ACQ + 2, KI)
+   * - 2
+     - min(KP_ACQ + 2, KP)
+     - min(KI_ACQ + 4, KI)
+   * - 3
+     - KP
+     - KI
+
+The sums are exact (6 bits), so a gain near 31 is capped, never wrapped.
+Per frame, the loop is a PI loop with proportional gain 2^-kp and integral
+gain 2^(5-ki) on the drift. At the reset values the bounds are 20, 40 and
+80, and the gears are (3, 11), (4, 13), (5, 15) and (5, 16), with natural
+frequencies of 1/8, 1/16, 1/32 and 2^-5.5 per frame and damping 0.5, 0.5,
+0.5 and 0.71.
+
+The gears exist for epsilon. The measurement noise with a jitter of +-1 tick
+each way is about 0.41 tick RMS, and the wide acquisition gains that pull
+theta and epsilon in quickly leave epsilon hundreds of ppm off. Stepping
+the bandwidth down in halves lets each gear start from the estimate of the
+one before. The last ACQ_COUNT / 2 measurements before LOCKED run at the
+tracking gains, so epsilon has settled by the time LOCKED is declared.
+With ACQ_COUNT below 8 gear 0 is never used, and with ACQ_COUNT below 2
+every measurement uses KP and KI.
 
 While SNAPPED, at every tick and before anything else in the pass, theta =
 theta + rnd(epsilon, 8) modulo 2^48. The read position is then rho[n] =
@@ -608,7 +647,8 @@ Targets
      - with a rate offset up to +-250 ppm, a one-way latency of 0.5 to 4 ms
        and a per-packet jitter uniform within +-1 tick: LOCKED within 256
        frames of the first packet, then an alignment error of at most 0.1
-       tick RMS and 0.5 tick peak
+       tick RMS over the first 100 frames after LOCKED and over any longer
+       span that starts at LOCKED, and at most 0.5 tick peak
    * - agreement
      - with no loss both sides apply a proposal on the same frame; with
        loss, both hold the same active settings within 2 frames after one
@@ -627,8 +667,9 @@ Targets
      - 533 MHz at the ASAP7 slow and fast corners
 
 The alignment error is the difference between theta and the true offset of
-the two tick counters at the same instant, sampled at every tick once
-LOCKED.
+the two tick counters at the same instant, sampled at every local tick from
+the first LOCKED tick on. The first 100 frames are 3,200 ticks, and the RMS
+over them includes whatever the lock left unsettled.
 
 Two-ear scene
 -------------
