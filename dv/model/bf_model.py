@@ -23,6 +23,7 @@ MEAS_MAX = 255
 RUN_MAX = 16
 OUTLIER_LIMIT = 4
 HISTORY_DEPTH = 64
+GAIN_SHIFTS = (regs.GAIN_KP_ACQ_SHIFT, regs.GAIN_KI_ACQ_SHIFT, regs.GAIN_KP_SHIFT, regs.GAIN_KI_SHIFT)
 AMBIGUITY_CYCLES = 256
 
 OFF = rules.LINK_OFF
@@ -358,6 +359,10 @@ class BfModel:
             return False
         _, _, theta_meas, latency = rules.measurement(rx_entry[1], hdr["prev_tx_time"],
                                                       hdr["echo_rx_time"], tx_entry[1])
+        return self.feed_measurement(theta_meas, latency)
+
+    def feed_measurement(self, theta_meas, latency):
+        """The loop's step for one complete measurement. Returns True for the snap."""
         if not self.snapped and self.link_state != ACQUIRE:
             return False
         self.latency = latency
@@ -384,12 +389,8 @@ class BfModel:
 
         gains = self.regs[regs.LOOP_GAINS]
         acq_count = self.regs[regs.ACQ_COUNT]
-        if self.meas_count <= acq_count:
-            kp = (gains >> regs.GAIN_KP_ACQ_SHIFT) & regs.GAIN_MASK
-            ki = (gains >> regs.GAIN_KI_ACQ_SHIFT) & regs.GAIN_MASK
-        else:
-            kp = (gains >> regs.GAIN_KP_SHIFT) & regs.GAIN_MASK
-            ki = (gains >> regs.GAIN_KI_SHIFT) & regs.GAIN_MASK
+        kp, ki = rules.gear_gains(rules.gear(self.meas_count, acq_count),
+                                  *((gains >> shift) & regs.GAIN_MASK for shift in GAIN_SHIFTS))
         self.theta, self.epsilon = rules.loop_update(self.theta, self.epsilon, error, kp, ki)
         if rules.within_lock(error, tolerance & MASK16):
             self.run = min(self.run + 1, RUN_MAX)

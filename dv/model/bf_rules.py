@@ -299,6 +299,24 @@ def within_lock(error, lock_tol):
     return abs(error) <= (lock_tol << TOL_SHIFT)
 
 
+GEAR_SHIFTS = (3, 2, 1)  # the gear bounds are ACQ_COUNT >> 3, >> 2 and >> 1
+GEAR_TRACKING = len(GEAR_SHIFTS)
+
+
+def gear(count, acq_count):
+    """Gear of a measurement: how many of the bounds its count m (already incremented) exceeds."""
+    return sum(count > (acq_count >> shift) for shift in GEAR_SHIFTS)
+
+
+def gear_gains(gear_index, kp_acq, ki_acq, kp, ki):
+    """(kp, ki) of a gear. Gears 1 and 2 step from the acquisition pair and are capped by the tracking pair."""
+    if gear_index == 0:
+        return kp_acq, ki_acq
+    if gear_index >= GEAR_TRACKING:
+        return kp, ki
+    return min(kp_acq + gear_index, kp), min(ki_acq + 2 * gear_index, ki)
+
+
 def loop_update(theta, epsilon, error, kp, ki):
     """(theta, epsilon) after one fed measurement."""
     correction = clamp(error >> kp, -CORRECTION_MAX, CORRECTION_MAX)

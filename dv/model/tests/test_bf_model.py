@@ -277,6 +277,92 @@ def test_bad_packets_are_counted_in_check_order():
     assert model.counters["RX_PACKETS"] == 0  # link OFF: dropped after the checks, uncounted
 
 
+# LOOP GEARS AND LOCK, MEASUREMENTS FED DIRECTLY
+THETA_START = 0x123456789A  # 4,660 ticks and a fraction
+ERROR = 1 << 20  # a sixteenth of a tick, well inside LOCK_TOL
+
+
+def acquiring(acq_count=None, gains=None):
+    model = bf_model.BfModel()
+    if acq_count is not None:
+        assert not model.apb_write(0, regs.ACQ_COUNT, acq_count)
+    if gains is not None:
+        assert not model.apb_write(0, regs.LOOP_GAINS, gains)
+    assert not model.apb_write(0, regs.CTRL, regs.CTRL_LINK_EN | regs.CTRL_SIDE)
+    assert model.link_state == rules.LINK_ACQUIRE
+    assert model.feed_measurement(THETA_START, 0x2000)
+    assert model.snapped and model.theta == THETA_START and model.epsilon == 0
+    return model
+
+
+def feed_error(model, error):
+    """Feeds a measurement that lies error away from theta; returns the steps of theta and epsilon."""
+    theta, epsilon = model.theta, model.epsilon
+    assert not model.feed_measurement((theta + error) & rules.MASK48, 0x2000)
+    return rules.to_signed(model.theta - theta, 48), model.epsilon - epsilon
+
+
+def test_reset_gears_step_at_their_bounds():
+    # reset values: ACQ_COUNT 160, so bounds 20, 40, 80 and gears (3, 11), (4, 13), (5, 15), (5, 16)
+    model = acquiring()
+    expected = {1: (3, 11), 20: (3, 11), 21: (4, 13), 40: (4, 13), 41: (5, 15), 80: (5, 15), 81: (5, 16),
+                160: (5, 16)}
+    for count in range(1, 161):
+        sign = 1 if count % 2 else -1
+        theta_step, epsilon_step = feed_error(model, sign * ERROR)
+        assert model.meas_count == count
+        if count in expected:
+            kp, ki = expected[count]
+            assert theta_step == sign * (ERROR >> kp), count
+            assert epsilon_step == sign * ((ERROR << 8) >> ki), count
+        # lock needs m >= 160: not at 159, at 160
+        assert model.link_state == (rules.LINK_LOCKED if count == 160 else rules.LINK_ACQUIRE), count
+
+
+def test_lock_waits_for_a_run_of_16_after_a_break():
+    model = acquiring()
+    for count in range(1, 150):
+        feed_error(model, ERROR if count % 2 else -ERROR)
+    feed_error(model, (3 << 24) // 2 + 1)  # m = 150, just beyond LOCK_TOL (1.5 ticks)
+    assert model.run == 0
+    for count in range(151, 166):
+        feed_error(model, ERROR)
+    assert model.meas_count == 165 and model.run == 15 and model.link_state == rules.LINK_ACQUIRE
+    feed_error(model, (3 << 24) // 2)  # m = 166, exactly LOCK_TOL, in tolerance
+    assert model.link_state == rules.LINK_LOCKED
+
+
+def test_short_acquisition_starts_in_gear_1_and_locks_at_16():
+    # ACQ_COUNT 4, as the short top-level tests set it: bounds 0, 1, 2
+    model = acquiring(acq_count=4)
+    steps = [feed_error(model, ERROR) for _ in range(3)]
+    assert steps == [(ERROR >> 4, (ERROR << 8) >> 13), (ERROR >> 5, (ERROR << 8) >> 15),
+                     (ERROR >> 5, (ERROR << 8) >> 16)]
+    for _ in range(12):
+        feed_error(model, ERROR)
+    assert model.meas_count == 15 and model.link_state == rules.LINK_ACQUIRE
+    feed_error(model, ERROR)
+    assert model.link_state == rules.LINK_LOCKED
+
+
+def test_gears_capped_by_tracking_gains():
+    # KP_ACQ 5, KI_ACQ 15, KP 5, KI 16 with ACQ_COUNT 8 (bounds 1, 2, 4): gears 1 and 2 are capped to (5, 16)
+    model = acquiring(acq_count=8, gains=0x10050F05)
+    steps = [feed_error(model, ERROR) for _ in range(5)]
+    assert steps[0] == (ERROR >> 5, (ERROR << 8) >> 15)
+    assert steps[1:] == [(ERROR >> 5, (ERROR << 8) >> 16)] * 4
+
+
+def test_outlier_while_locked_counts_but_keeps_gear():
+    model = acquiring(acq_count=4)
+    for _ in range(16):
+        feed_error(model, ERROR)
+    assert model.link_state == rules.LINK_LOCKED
+    assert feed_error(model, (4 << 24) + 1) == (0, 0)  # beyond UNLOCK_TOL: not fed
+    assert model.counters["OUTLIERS"] == 1 and model.meas_count == 17
+    assert feed_error(model, ERROR) == (ERROR >> 5, (ERROR << 8) >> 16)
+
+
 # TWO INSTANCES
 def test_lock_and_theta():
     link = locked_pair(acq_count=8, ticks=1600)
@@ -956,3 +1042,25 @@ def test_jitter_buffer_write_window():
     assert model.jb_data[384 & 255] == 12 and model.jb_data[416 & 255] == 13
     # slots below W are freed as W passes them
     assert not model.jb_valid[288 & 255] and model.free_mark == 309
+
+
+def test_reset_acquisition_locks_within_256_frames():
+    # reset ACQ_COUNT and LOOP_GAINS, right 240 ppm slow
+    link = locked_pair(acq_count=None, ticks=32, period_right=PERIOD + 8)
+    first_packet = {}
+    locked = {}
+    for frame in range(1, 300):
+        for side in (link.left, link.right):
+            model = side.model
+            if model.counters["RX_PACKETS"] and side.name not in first_packet:
+                first_packet[side.name] = frame
+            if model.link_state == rules.LINK_LOCKED and side.name not in locked:
+                locked[side.name] = (frame, model.meas_count, model.epsilon)
+        if len(locked) == 2:
+            break
+        link.run_ticks(32)
+    for side, sign in ((link.left, 1), (link.right, -1)):
+        frame, count, epsilon = locked[side.name]
+        assert count == 160, side.name
+        assert 160 <= frame - first_packet[side.name] <= 256, side.name
+        assert abs(epsilon / 2 ** 32 - sign * 8 / (PERIOD + 8)) < 20e-6, (side.name, epsilon)

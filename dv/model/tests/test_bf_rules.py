@@ -307,6 +307,32 @@ def test_loop_update_clamps():
     assert theta == rules.MASK48 and eps == -1  # arithmetic shifts floor
 
 
+def test_gear_bounds():
+    # ACQ_COUNT 160: bounds 20, 40 and 80, m counted after its increment
+    for count, expected in ((1, 0), (20, 0), (21, 1), (40, 1), (41, 2), (80, 2), (81, 3), (160, 3), (255, 3)):
+        assert rules.gear(count, 160) == expected, count
+    # ACQ_COUNT 8: bounds 1, 2, 4
+    assert [rules.gear(count, 8) for count in range(1, 7)] == [0, 1, 2, 2, 3, 3]
+    # ACQ_COUNT 4: bounds 0, 1, 2, so gear 0 is never used
+    assert [rules.gear(count, 4) for count in range(1, 5)] == [1, 2, 3, 3]
+    # ACQ_COUNT 2 starts in gear 2, 1 and 0 run every measurement at the tracking gains
+    assert [rules.gear(count, 2) for count in range(1, 3)] == [2, 3]
+    assert rules.gear(1, 1) == 3 and rules.gear(1, 0) == 3
+    # odd counts: 255 gives bounds 31, 63, 127
+    assert [rules.gear(count, 255) for count in (31, 32, 63, 64, 127, 128)] == [0, 1, 1, 2, 2, 3]
+
+
+def test_gear_gains_step_and_cap():
+    # the reset LOOP_GAINS: KP_ACQ 3, KI_ACQ 11, KP 5, KI 16
+    assert [rules.gear_gains(g, 3, 11, 5, 16) for g in range(4)] == [(3, 11), (4, 13), (5, 15), (5, 16)]
+    # capped by the tracking pair
+    assert [rules.gear_gains(g, 5, 15, 5, 16) for g in range(4)] == [(5, 15), (5, 16), (5, 16), (5, 16)]
+    # the sums are not wrapped to 5 bits
+    assert [rules.gear_gains(g, 30, 30, 31, 31) for g in range(4)] == [(30, 30), (31, 31), (31, 31), (31, 31)]
+    # a tracking pair wider than the acquisition pair takes over from gear 1
+    assert [rules.gear_gains(g, 6, 17, 5, 16) for g in range(4)] == [(6, 17), (5, 16), (5, 16), (5, 16)]
+
+
 def test_theta_tick_and_read_position():
     assert rules.theta_tick(0, 128) == 1
     assert rules.theta_tick(0, 127) == 0
