@@ -446,11 +446,10 @@ instance against the scripted peer.
        FRESH clear in STATUS and in every later TX packet
    * - ``test_bf_pair.lock_rate_offset`` (+250, -250 ppm)
      - both ears at the reset loop gains with jitter of +-1 tick, and theta
-       and epsilon read back bit-exact. At +250 ppm ACQ_COUNT keeps its reset
-       value of 96 and LOCKED must come within 256 frames of the first
-       packet. At -250 ppm ACQ_COUNT is 4 to keep the run short. The
-       alignment error is logged but not held to its target (see the known
-       gaps).
+       and epsilon read back bit-exact. At +250 ppm ACQ_COUNT is 96 and
+       LOCKED must come within 256 frames of the first packet. At -250 ppm
+       ACQ_COUNT is 4 to keep the run short. The alignment error is logged
+       but not held to its target (see the known gaps).
    * - ``test_bf_pair.agreement_no_loss``
      - a proposal applied on both ears on the same audio frame T
    * - ``test_bf_pair.agreement_after_loss``
@@ -580,8 +579,8 @@ against the bound of 256. The logs held no checker message.
      - worst pass 153 cycles, LOCKED at tick 593 in ``link_lock``
    * - ``test_bf_pair``
      - 9 of 9
-     - LOCKED 97.0 frames after the first packet at +250 ppm and the reset
-       ACQ_COUNT. Both ears applied the proposal on frame 21. After the
+     - LOCKED 97.0 frames after the first packet at +250 ppm and ACQ_COUNT
+       96. Both ears applied the proposal on frame 21. After the
        fade the right ear applied 232 cycles after the first packet through.
        Both staging buffers were full with a word offered in 44 cycles.
        Worst pass 155 cycles.
@@ -1249,17 +1248,26 @@ MU_SHIFT 4 once both ears are LOCKED, and it applies after LEAD frames.
   the SNR improvement over the 4,096 ticks from the left ear's first tick
   after the packet's nominal due time is reported, next to the same ticks of
   the lossless run.
-- Synchronization runs 800 frames at +250 and -250 ppm (the right crystal
-  against the left) and 0.5 and 4 ms, with jitter of +-1 tick, silent
-  microphones and local mode. The right ear starts 0.37 ticks after the left.
-  Lock is counted from the pass that takes an ear's first packet, and the
-  alignment error (theta less the true offset of the two tick counters at
-  each local transfer) from the first LOCKED tick to the end of the run. The
-  run length was fixed before the first result.
+- Synchronization runs 800 frames in eight cases of rate offset (the right
+  crystal against the left) and one-way latency: the four corners of +-250
+  ppm and 0.5 and 4 ms, -116 ppm at 2.36 ms and -197 ppm at 1.56 ms (two
+  draws that a pair-bench run reported), and two draws uniform over the
+  ranges, -190 ppm at 2.26 ms and +6 ppm at 3.51 ms. The last two were drawn
+  once with a fixed seed before the first run. Every case has jitter of +-1
+  tick, silent microphones and local mode, and the right ear starts 0.37
+  ticks after the left. Lock is counted from the pass that takes an ear's
+  first packet. The alignment error (theta less the true offset of the two
+  tick counters at each local transfer) is taken from the first LOCKED tick.
+  Its RMS over the first 100 frames, over the first 300 frames and over the
+  whole locked part of the run (about 635 frames) is each held to 0.1 tick,
+  and its peak over the whole locked part to 0.5 tick. A span that the run
+  does not cover, or that the state leaves LOCKED within, is a missing
+  figure and fails.
 
-The measured column comes from ``make bf-accuracy`` on six processes. Two
-runs on different states of the model gave the same figures, in 67 s and
-48 s of wall time and 74 and 78 CPU-seconds.
+The measured column comes from ``make bf-accuracy`` with
+``BF_ACCURACY_JOBS=2``. Three runs (one through make, two of the script
+itself) gave the same figures, in 20 to 23 s of wall time and 41 to 47
+CPU-seconds.
 
 .. list-table::
    :header-rows: 1
@@ -1271,11 +1279,11 @@ runs on different states of the model gave the same figures, in 67 s and
      - Result
    * - SNR improvement, fixed point, left (near) ear
      - at least 10 dB
-     - 16.34 dB
+     - 16.54 dB
      - met
    * - SNR improvement, fixed point, right (far) ear
      - at least 6 dB
-     - 9.05 dB
+     - 9.33 dB
      - met
    * - SNR improvement, float64, left and right
      - none
@@ -1283,11 +1291,11 @@ runs on different states of the model gave the same figures, in 67 s and
      - reported
    * - fixed point less float64, left
      - within 0.5 dB
-     - 0.20 dB
+     - 0.00 dB
      - met
    * - fixed point less float64, right
      - within 0.5 dB
-     - 1.50 dB
+     - 1.21 dB
      - missed
    * - output less shadow sum, each ear
      - at most -30 dB (check)
@@ -1296,7 +1304,7 @@ runs on different states of the model gave the same figures, in 67 s and
    * - output samples changed by one lost packet with REDUNDANT, left and
        right
      - 0
-     - 5,637 and 2,493
+     - 5,302 and 1,464
      - missed
    * - RX_LOST_FRAMES and the RX_REFILLED increase, left, REDUNDANT set
      - 1 and 1 (check)
@@ -1305,7 +1313,7 @@ runs on different states of the model gave the same figures, in 67 s and
    * - SNR improvement over 4,096 ticks after one lost packet without
        REDUNDANT, left and right
      - none
-     - 13.83 dB (15.84 dB without the loss), 8.75 dB (8.75 dB)
+     - 13.87 dB (15.92 dB without the loss), 8.83 dB (8.83 dB)
      - reported
    * - CONCEALED after that loss, left
      - none
@@ -1313,36 +1321,173 @@ runs on different states of the model gave the same figures, in 67 s and
      - reported
    * - frames from the first packet to LOCKED, every case and ear
      - at most 256
-     - 96.9 to 99.0
+     - 160.9 to 163.0
      - met
-   * - alignment error RMS, every case and ear but one
-     - at most 0.1 tick
-     - 0.063 to 0.089 tick
-     - met
-   * - alignment error RMS, +250 ppm and 4 ms, right ear
-     - at most 0.1 tick
-     - 0.107 tick (mean -0.066 tick)
-     - missed
    * - alignment error peak, every case and ear
      - at most 0.5 tick
-     - 0.151 to 0.347 tick
+     - 0.131 to 0.298 tick
      - met
    * - ticks out of LOCKED after the lock, every case and ear
      - 0
      - 0
      - met
 
+The alignment error of the synchronization runs, in ticks, with the RMS
+over the first 100 and 300 frames after LOCKED and over the whole locked
+part. Every RMS target is 0.1 tick. The figures in bold miss it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 12 12 12 10 10
+
+   * - Case
+     - Ear
+     - LOCKED (frames)
+     - RMS 100
+     - RMS 300
+     - RMS all
+     - Peak
+     - Mean
+   * - +250 ppm, 0.5 ms
+     - left
+     - 161.0
+     - 0.036
+     - 0.049
+     - 0.052
+     - 0.142
+     - -0.001
+   * - +250 ppm, 0.5 ms
+     - right
+     - 161.0
+     - 0.039
+     - 0.050
+     - 0.051
+     - 0.139
+     - 0.000
+   * - +250 ppm, 4 ms
+     - left
+     - 163.0
+     - 0.073
+     - 0.056
+     - 0.072
+     - 0.166
+     - 0.048
+   * - +250 ppm, 4 ms
+     - right
+     - 162.0
+     - 0.063
+     - 0.052
+     - 0.070
+     - 0.157
+     - -0.045
+   * - -250 ppm, 0.5 ms
+     - left
+     - 161.1
+     - **0.108**
+     - 0.074
+     - 0.070
+     - 0.158
+     - 0.012
+   * - -250 ppm, 0.5 ms
+     - right
+     - 160.9
+     - 0.096
+     - 0.068
+     - 0.067
+     - 0.154
+     - -0.013
+   * - -250 ppm, 4 ms
+     - left
+     - 163.0
+     - 0.070
+     - 0.087
+     - 0.067
+     - 0.171
+     - -0.010
+   * - -250 ppm, 4 ms
+     - right
+     - 162.0
+     - 0.072
+     - 0.087
+     - 0.066
+     - 0.177
+     - 0.007
+   * - -116 ppm, 2.36 ms
+     - left
+     - 162.0
+     - 0.069
+     - 0.071
+     - 0.062
+     - 0.148
+     - 0.003
+   * - -116 ppm, 2.36 ms
+     - right
+     - 161.0
+     - 0.072
+     - 0.079
+     - **0.110**
+     - 0.288
+     - 0.069
+   * - -197 ppm, 1.56 ms
+     - left
+     - 162.0
+     - **0.106**
+     - 0.086
+     - 0.075
+     - 0.175
+     - 0.007
+   * - -197 ppm, 1.56 ms
+     - right
+     - 161.0
+     - 0.029
+     - 0.056
+     - 0.061
+     - 0.131
+     - 0.004
+   * - -190 ppm, 2.26 ms
+     - left
+     - 162.0
+     - 0.032
+     - 0.060
+     - 0.077
+     - 0.187
+     - -0.050
+   * - -190 ppm, 2.26 ms
+     - right
+     - 161.0
+     - 0.035
+     - 0.064
+     - **0.122**
+     - 0.262
+     - 0.097
+   * - +6 ppm, 3.51 ms
+     - left
+     - 163.0
+     - 0.082
+     - **0.127**
+     - **0.133**
+     - 0.298
+     - 0.102
+   * - +6 ppm, 3.51 ms
+     - right
+     - 162.0
+     - 0.075
+     - 0.051
+     - 0.080
+     - 0.202
+     - 0.021
+
 The misses, as far as diagnostic runs of the model outside the repository
 explain them:
 
-- The far ear's fixed-point result is 1.5 dB below the float64 model while it
-  clears its own 6 dB target. A float64 filter fed with the fixed-point run's
-  own read positions and the resampler table gives the same 9.05 dB, so
-  quantization costs nothing measurable there. The resampler at the exact
-  position gives 9.77 dB, and the loop's alignment jitter (0.07 tick RMS at
-  the read position) costs the rest. The float64 model has ideal alignment
-  and no resampler, so the target compares against an ear that the design
-  cannot reach.
+- The far ear's fixed-point result is 1.2 dB below the float64 model while it
+  clears its own 6 dB target. With the loop gains before the gear shift the
+  gap was 1.5 dB, and a float64 filter fed with that run's own read
+  positions and the resampler table gave the same 9.05 dB, so quantization
+  cost nothing measurable. The resampler at the exact position gave 9.77 dB,
+  and the loop's alignment jitter cost the rest. That split was not
+  measured again. The float64 model has ideal alignment and no resampler, so
+  the target compares against an ear that the design cannot reach.
 - The redundant copy does refill the lost frame (CONCEALED stays 0), but the
   lost packet also carries timestamps. Without its measurement theta differs
   from the pass that would have taken it, then the left resampler's phase,
@@ -1351,21 +1496,50 @@ explain them:
   jitter changes no output sample and no theta on either ear, which is what
   ``b2_loss_with_redundancy`` checks on the RTL. The target cannot hold with
   jitter while the loop takes every packet.
-- The RMS miss at +250 ppm and 4 ms on the right ear comes with a mean of
-  -0.066 tick, the lag of a loop whose measurements are a frame plus the
-  latency old while the offset drifts. The first 256 frames after the lock
-  are the worst, and 800 frames include them.
+- The left ear at -250 ppm and 0.5 ms misses over the first 100 frames by
+  0.008 tick and meets the target over 300 frames. Its epsilon has settled
+  by then, and the error is the slow wander of the tracking loop (5, 16)
+  under the jitter. The same run with the right ear started 1.37 to 6.37
+  ticks after the left gives 0.108 to 0.109, so it does not depend on the
+  phase of the two ears. A float64 simulation of the loop alone puts the
+  100-frame RMS of this loop above 0.1 tick in about one window in ten even
+  in steady state.
+- The other four misses come with a mean error of 0.07 to 0.10 tick on one
+  ear, and they depend on when the right ear starts. The peer echoes its
+  newest accepted packet, so a packet that reaches it within the jitter of
+  the pass that builds its next header is echoed only when it came early.
+  The b term of the measurement, and theta with it, is then biased. With
+  the right ear started later, the figures become 0.031 (-197 ppm, left,
+  100 frames, at 1.37 ticks), 0.064 (-116 ppm, right, whole run, at 3.37
+  ticks), 0.080 (-190 ppm, right, whole run, at 3.37 ticks) and 0.082 (+6
+  ppm, left, whole run, at 1.37 ticks). These runs were made outside the
+  repository with the same model and link seeds. At a rate offset the phase
+  drifts through the window, so the bias comes and goes over some hundred
+  frames, and at a small offset it can stay for the whole run.
 
-The four misses are listed in ``dv/known_issues.txt`` under their figure
+With the loop rule of the previous revision, in which the gains switched
+from (3, 11) to (5, 15) at ACQ_COUNT 96, the same eight cases gave LOCKED
+after 96.9 to 99.0 frames and an RMS over the first 100 frames after LOCKED
+of 0.060 to 0.301 tick, with 9 of the 16 figures above 0.1 tick and one at
+0.100 (0.301 and 0.287 at -197 ppm). That run patched the previous loop
+step into the model outside the repository. The gear shift removed the
+transient after LOCKED, and the remaining misses come from the two causes
+above.
+
+The nine misses are listed in ``dv/known_issues.txt`` under their figure
 names (``bf_accuracy.match_right``, ``bf_accuracy.loss_redundant_left``,
-``bf_accuracy.loss_redundant_right`` and
-``bf_accuracy.sync_p250_4.0ms_right.rms``). A second full run with them
-listed printed the same figures, reported the four as known issues and exited
-0.
+``bf_accuracy.loss_redundant_right``,
+``bf_accuracy.sync_m250_0.5ms_left.rms100``,
+``bf_accuracy.sync_m197_1.56ms_left.rms100``,
+``bf_accuracy.sync_m116_2.36ms_right.rms``,
+``bf_accuracy.sync_m190_2.26ms_right.rms``,
+``bf_accuracy.sync_p6_3.51ms_left.rms300`` and
+``bf_accuracy.sync_p6_3.51ms_left.rms``). The two runs made with them
+listed reported the nine as known issues and exited 0.
 
-The synchronization runs use one seed each and silent microphones, and rate
-offsets and latencies between the corners are not run. The loss runs drop
-one packet in one direction only (right to left).
+The synchronization runs use one link seed each and silent microphones, and
+they run at the real tick period, not at the 300 cycles a tick of the pair
+bench. The loss runs drop one packet in one direction only (right to left).
 
 CI cost
 -------
@@ -1405,9 +1579,9 @@ the three BF test files.
    * - ``make test-bf-unit-lane``
      - 7
      - 7
-   * - ``make bf-accuracy`` (separate run)
-     - 48 to 80
-     - 65 to 78
+   * - ``make bf-accuracy`` (separate run, two processes)
+     - 20 to 23
+     - 41 to 47
    * - model tests of Lintel-BF (separate run)
      - 10
      - about 10
@@ -1429,16 +1603,26 @@ Known gaps
   It is met on the RTL only with a fixed latency and equal tick periods
   (``b2_loss_with_redundancy``). The specification gives the target without
   that condition.
-- The far ear misses the 0.5 dB match to float64 by 1.0 dB, and one
-  synchronization case misses 0.1 tick RMS by 0.007 tick.
+- The far ear misses the 0.5 dB match to float64 by 0.7 dB, and six
+  alignment figures of four synchronization cases miss 0.1 tick RMS by
+  0.006 to 0.033 tick.
+- The echo of the newest accepted packet biases theta by up to about 0.1
+  tick on one ear while the packets of the other ear reach it within the
+  jitter of its header pass. The rule that picks the echo is part of the
+  packet layout and the agreement (an echo confirms), and it is not changed.
+  An echo that does not depend on the echoed packet's own arrival time
+  (for example the packet before the newest) would remove the bias.
+- At the reset gains the tracking loop wanders enough under +-1 tick of
+  jitter that a 100-frame RMS exceeds 0.1 tick in about one window in ten,
+  by a float64 simulation of the loop alone. The gear shift does not change
+  that floor.
 - The top-level pair tests log the alignment error over their short runs but
-  do not hold it to the target, because the first frames after the lock are
-  the loop's worst. In our run ``lock_rate_offset`` logged 0.217 tick RMS,
-  with a mean of 0.216 tick, over the 8 frames after the lock at +250 ppm,
-  and 0.155 tick RMS at -250 ppm. The specification samples the error at
-  every tick once LOCKED but does not fix the span of the RMS. Over the first
-  frames after the lock the error is 1.5 to 2.2 times the target, and the
-  model-level figure depends on its run of 800 frames. Only
+  do not hold it to the target. ``lock_rate_offset`` sets ACQ_COUNT 96 at
+  +250 ppm and 4 at -250 ppm, so its loop reaches the tracking gains at
+  m = 49 or m = 3 and its runs end soon after LOCKED. The span of the
+  target (the first 100 frames after LOCKED) is measured at model level
+  only. A pair-bench run at the reset ACQ_COUNT of 160 locks after about
+  163 frames and needs more than 256 frames of run to cover the span. Only
   ``b5_duplicates_and_retries`` holds the target on the RTL, against a
   scripted peer with ACQ_COUNT 4.
 - The top-level tests tick every 260 cycles, not every 33,312, so the

@@ -57,8 +57,11 @@ LOSS_SPAN = 4096
 LOSS_TICKS = LOSS_FRAME * FRAME + RIGHT_TICK_START + 2 * LOSS_SPAN
 
 # synchronization runs: rate offset of the right crystal (ppm), one-way latency (ms)
-SYNC_CASES = [(250, 0.5), (250, 4.0), (-250, 0.5), (-250, 4.0)]
+# The corners, two draws of a pair-bench report and two draws uniform over the ranges.
+SYNC_CASES = [(250, 0.5), (250, 4.0), (-250, 0.5), (-250, 4.0), (-116, 2.36), (-197, 1.56), (-190, 2.26),
+              (6, 3.51)]
 SYNC_FRAMES = 800              # from the first tick, lock within 256 frames, the rest measured
+SYNC_SPANS = (100, 300)        # frames from LOCKED, each RMS held to the target, as is the whole locked part
 SYNC_RIGHT_PHASE = 0.37        # ticks, the right ear's first transfer after the left's
 SYNC_RIGHT_START = 5000
 JOBS_MAX = 6
@@ -353,6 +356,7 @@ def sync_run(ppm, latency_ms):
         locked = next((index for index, state in enumerate(states) if state == rules.LINK_LOCKED), None)
         first_rx = ear.records["first_rx"]
         figures = {"lock_frames": None, "rms": None, "peak": None, "measured_ticks": 0, "unlocked_after": 0}
+        figures.update({f"rms{span}": None for span in SYNC_SPANS})
         if locked is not None and first_rx is not None:
             figures["lock_frames"] = (locked - first_rx) / FRAME
             errors = []
@@ -373,6 +377,10 @@ def sync_run(ppm, latency_ms):
                 figures["rms"] = float(np.sqrt(np.mean(errors ** 2)))
                 figures["peak"] = float(np.max(np.abs(errors)))
                 figures["mean"] = float(np.mean(errors))
+            # a span the run does not cover stays missing, which fails
+            for span in SYNC_SPANS:
+                if errors.size >= span * FRAME and figures["unlocked_after"] == 0:
+                    figures[f"rms{span}"] = float(np.sqrt(np.mean(errors[:span * FRAME] ** 2)))
         result["ears"][name] = figures
     result["cpu"] = time.process_time() - started
     return result
@@ -440,16 +448,25 @@ def judge_scene(table, result):
                   "yes (check)", steady)
 
 
+def sync_tag(ppm, latency_ms):
+    return f"{'m' if ppm < 0 else 'p'}{abs(ppm)}_{latency_ms}ms"
+
+
 def judge_sync(table, result):
     case = f"{result['ppm']:+d} ppm {result['latency']} ms"
-    tag = f"{'p' if result['ppm'] > 0 else 'm'}{abs(result['ppm'])}_{result['latency']}ms"
+    tag = sync_tag(result["ppm"], result["latency"])
     for name in EARS:
         figures = result["ears"][name]
         lock = figures["lock_frames"]
         table.add(f"bf_accuracy.sync_{tag}_{name}.lock", f"sync {case} {name} lock (frames)", lock,
                   f"<= {LOCK_FRAMES}", lock is not None and lock <= LOCK_FRAMES)
-        table.add(f"bf_accuracy.sync_{tag}_{name}.rms", f"sync {case} {name} error RMS (tick)", figures["rms"],
-                  f"<= {ALIGN_RMS}", figures["rms"] is not None and figures["rms"] <= ALIGN_RMS)
+        for span in SYNC_SPANS:
+            rms = figures[f"rms{span}"]
+            table.add(f"bf_accuracy.sync_{tag}_{name}.rms{span}",
+                      f"sync {case} {name} error RMS, first {span} frames locked (tick)", rms,
+                      f"<= {ALIGN_RMS}", rms is not None and rms <= ALIGN_RMS)
+        table.add(f"bf_accuracy.sync_{tag}_{name}.rms", f"sync {case} {name} error RMS, all locked (tick)",
+                  figures["rms"], f"<= {ALIGN_RMS}", figures["rms"] is not None and figures["rms"] <= ALIGN_RMS)
         table.add(f"bf_accuracy.sync_{tag}_{name}.peak", f"sync {case} {name} error peak (tick)", figures["peak"],
                   f"<= {ALIGN_PEAK}", figures["peak"] is not None and figures["peak"] <= ALIGN_PEAK)
         table.add(None, f"sync {case} {name} error mean (tick)", figures.get("mean"), None, True)
@@ -564,7 +581,7 @@ def main():
             if key in good:
                 judge_sync(table, good[key])
             else:
-                table.add(f"bf_accuracy.{key.replace(' ', '_')}", key, None, f"<= {ALIGN_RMS}", False)
+                table.add(f"bf_accuracy.sync_{sync_tag(ppm, latency)}", key, None, f"<= {ALIGN_RMS}", False)
     table.print()
     for key, result in results.items():
         if "cpu" in result:
@@ -585,8 +602,12 @@ def main():
         failures.append(f"partial run ({' '.join(args.only)}), targets not judged")
     for issue in known_misses:
         print(f"KNOWN ISSUE: {issue}")
+    measured = {row[0] for row in table.rows}
     for issue in sorted(name for name in known if name.startswith("bf_accuracy.")):
-        print(f"listed known issue met its target this run: {issue}")
+        if issue in measured:
+            print(f"listed known issue met its target this run: {issue}")
+        else:
+            print(f"listed known issue not measured by this run: {issue}")
     for failure in failures:
         print(f"FAIL: {failure}")
     return 1 if failures else 0
