@@ -145,9 +145,10 @@ the whole frame.
   larger G is a backward step, which flushes too. Every accepted frame sets the
   expected number to seq + 1, and the first frame after reset or after a flush
   sets it with no gap event.
-- A host flush is attached to the next frame that ingress starts to accept and
-  is applied at that frame's cache begin, so that frame sees an empty cache.
-  Frames already buffered are not affected.
+- A host flush is attached to the first frame whose first beat is transferred
+  at least one cycle after the CTRL write's access phase, and is applied at
+  that frame's cache begin, so that frame sees an empty cache. Frames already
+  buffered, or whose first beat waits in the input stage, are not affected.
 - The sequencer dispatches a frame only when post has a free mask slot, and
   reserves that slot. Every accepted frame therefore yields exactly one mask,
   in order, and the engine never stalls on the output in mid-frame.
