@@ -5,6 +5,13 @@ set input_min 50
 set output_max 500
 set output_min 50
 
+# Port load: four INVx2 inputs (1.1 fF each at the slow corner) and about 20 um
+# of signal wire at the platform's 0.17 fF/um. Port drive: a BUFx4, whose
+# slow-corner transition into that load is about 40 ps.
+set output_load 8
+set input_driver BUFx4_ASAP7_75t_R
+set reset_transition 40
+
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
 # Port delays refer to a virtual clock of the same period, which layout can
@@ -22,3 +29,12 @@ set_input_delay -max $input_max -clock clk_io $inputs
 set_input_delay -min $input_min -clock clk_io $inputs
 set_output_delay -max $output_max -clock clk_io [all_outputs]
 set_output_delay -min $output_min -clock clk_io [all_outputs]
+
+set_load $output_load [all_outputs]
+set data_inputs [lsearch -inline -all -not -exact $inputs [get_ports rst_ni]]
+set_driving_cell -lib_cell $input_driver -pin Y $data_inputs
+
+# rst_ni takes a transition instead of a driving cell. Layout removes the
+# synthesized reset buffers before placement and builds the tree again after
+# it, and a driving cell would in between be timed into the whole reset net.
+set_input_transition $reset_transition [get_ports rst_ni]
