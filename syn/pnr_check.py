@@ -104,9 +104,12 @@ def main():
         drc = drc_count(args.reports / "5_route_drc.rpt")
         counts = final_counts(args.reports / "6_finish.rpt")
         slack = {}
+        port_slack = {}
         for corner in CORNERS:
             slack["setup", corner] = worst_slack(args.reports / f"signoff_setup_{corner}.rpt")
             slack["hold", corner] = worst_slack(args.reports / f"signoff_hold_{corner}.rpt")
+            for check in ("setup", "hold"):
+                port_slack[check, corner] = worst_slack(args.reports / f"signoff_ports_{check}_{corner}.rpt")
     except ReportError as error:
         print(f"pnr check: {error}", file=sys.stderr)
         return 1
@@ -138,6 +141,9 @@ def main():
     for corner in CORNERS:
         lines.append(f"setup slack {corner}          {slack['setup', corner]:.1f} ps")
         lines.append(f"hold slack {corner}           {slack['hold', corner]:.1f} ps")
+    for corner in CORNERS:
+        lines.append(f"port setup slack {corner}     {port_slack['setup', corner]:.1f} ps")
+        lines.append(f"port hold slack {corner}      {port_slack['hold', corner]:.1f} ps")
     lines.append("result                  " + ("pass" if not failures else "FAIL: " + "; ".join(failures)))
 
     args.out.mkdir(parents=True, exist_ok=True)

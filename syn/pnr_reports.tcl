@@ -9,6 +9,18 @@ foreach corner $::env(CORNERS) {
     -format full_clock_expanded -fields {slew cap fanout} > $out/signoff_hold_$corner.rpt
 }
 
+# SLACK AT THE PORTS
+# Worst path from an input other than the clock, then worst path to an output
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set file $out/signoff_ports_${check}_$corner.rpt
+    report_checks -path_delay $delay -corner $corner -from [all_inputs -no_clocks] \
+      -format full_clock_expanded -fields {slew cap fanout} > $file
+    report_checks -path_delay $delay -corner $corner -to [all_outputs] \
+      -format full_clock_expanded -fields {slew cap fanout} >> $file
+  }
+}
+
 # LAYOUT FIGURES
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
