@@ -465,9 +465,11 @@ Sign-off
 --------
 
 The sign-off targets of the AFC run outside CI, as those of Lintel-ATTN do.
-Each first ran on commit 3c09512, and ran again on d2a695b, which sets the
-ID of release 1.0 and is the last change to the AFC RTL. The figures in the
-README come from that second run.
+The figures in the README come from one run of each on commit 9340a6b, with
+the port loads and drive in ``syn/afc_constraints.sdc``. Its AFC RTL is that
+of d2a695b, which sets the ID of release 1.0 and is the last change to the
+AFC RTL. ``make afc-pnr`` ran first, then ``make afc-synth`` and ``make
+afc-gls`` on the netlist of that synthesis.
 
 - ``make afc-pnr`` synthesizes the block again with the router's layout
   figures and lays it out whole under the OpenROAD flow scripts, from
@@ -477,8 +479,9 @@ README come from that second run.
   Lintel-ATTN. ``syn/pnr_check.py`` then reads the final reports and fails on
   a missing report or a line that does not parse, a router DRC violation, an
   unrouted net, a slew, capacitance or fanout violation, and negative setup
-  or hold slack at either corner. The equivalence checker proves the routed
-  netlist equal to the RTL, and only its exit status 0 passes.
+  or hold slack at either corner, and lists the worst slack at the ports
+  apart. The equivalence checker proves the routed netlist equal to the RTL,
+  and only its exit status 0 passes.
 - ``make afc-gls`` starts the netlist of ``make afc-synth`` in four states
   with every flip-flop at X and every input at its idle level, and holds
   reset for 8 cycles. The seven control outputs (both TREADY, both TVALID,
@@ -494,7 +497,9 @@ README come from that second run.
   scored against the model as in RTL simulation.
 
 The layout met every check on its first attempt, and no RTL change was made
-for timing. Some limits of these runs matter for reading them:
+for timing. ``make afc-synth`` misses the clock with ideal clocks before
+repair (see the README's known issues), which no sign-off check covers. Some
+limits of these runs matter for reading them:
 
 - The top-level test runs in the simulator's compiled two-state mode from a
   random start state, with one seed, no timing and the flow's flip-flop
@@ -507,8 +512,10 @@ for timing. Some limits of these runs matter for reading them:
   constants and memory reads), and runs with registers free, not paired.
 - Every port but the clock, reset included, has a 500 ps maximum and a
   50 ps minimum delay against a virtual clock that layout aligns with the
-  arrival of the clock at the registers. The chip's top level has to honour
-  them against its own tree.
+  arrival of the clock at the registers. Every output drives the port load
+  and every input but the clock and reset is driven by the driving cell of
+  the README, and rst_ni arrives with a fixed transition. The chip's top
+  level has to honour these against its own tree.
 - Not run: the flow's KLayout DRC deck and LVS on the GDS, timing with
   on-chip variation derates or crosstalk, and a four-state gate-level run of
   the top-level test.
