@@ -240,13 +240,15 @@ the link and the loop, which are sampled when they are used.
    * - 0x024
      - LOOP_GAINS
      - RW
-     - 0x0F050B03
-     - bits 4:0 KP_ACQ, bits 12:8 KI_ACQ, bits 20:16 KP, bits 28:24 KI
+     - 0x10050B03
+     - bits 4:0 KP_ACQ, bits 12:8 KI_ACQ (gear 0), bits 20:16 KP, bits 28:24
+       KI (tracking, and the cap of gears 1 and 2)
    * - 0x028
      - ACQ_COUNT
      - RW
-     - 96
-     - bits 7:0, measurements after the snap before LOCKED is possible
+     - 160
+     - bits 7:0, measurements after the snap before LOCKED is possible. Its
+       eighth, quarter and half are the gear bounds of the loop.
    * - 0x02C
      - LINK_TIMEOUT
      - RW
@@ -464,8 +466,9 @@ Reset
 -----
 
 While ``rst_ni`` is low, and during the 256-cycle clear walk that follows,
-every TREADY and PREADY is low, no TVALID is raised and irq_o is low. The
-walk clears the delay store. After the walk every register holds its reset
+every TREADY and PREADY is low, no TVALID is raised and irq_o is low. TVALID
+of ``m_axis_link_tx`` is low from the first clock edge in reset, and TVALID of
+``m_axis_out`` while ``rst_ni`` is low. The walk clears the delay store. After the walk every register holds its reset
 value, the histories, the jitter buffer, the coefficients, the loop and both
 timestamp tables are clear, the side is fresh and the link is OFF. A
 transfer offered in the first cycle after the walk is accepted, unless a

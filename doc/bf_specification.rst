@@ -95,7 +95,8 @@ settings of the tick are the active settings after the tick's apply point
    then filters with the updated coefficient. For k = 0..63, w_k =
    sat32(w_k + d_k - l_k) with d_k from s[n-1] and b[n-1-k] (below) and the
    leak l_k = w_k >> LEAK_SHIFT (arithmetic shift) when LEAK_SHIFT is not 0
-   and s[n-1] was allowed, else 0. The filter coefficient is wq_k =
+   and s[n-1] was allowed, else 0. l_k uses the LEAK_SHIFT of tick n-1,
+   which formed s[n-1]. The filter coefficient is wq_k =
    sat18(rnd(w_k, 14)), the sum is acc = sum over k of wq_k b[n-k], and
    z[n] = sat16(y_d[n] - rnd(acc, 16)).
 #. The step s[n] is formed from z[n] and P_b[n] for the next pass.
@@ -196,14 +197,53 @@ signed.
 - While LOCKED, a measurement with |e| > UNLOCK_TOL 2^16 is an outlier. It
   is counted in OUTLIERS and not fed to the loop, and the fourth outlier in a
   row makes the state LOST. Any other measurement clears the outlier run.
-- A fed measurement uses KP_ACQ and KI_ACQ while m <= ACQ_COUNT, and KP and
-  KI after that. theta = theta + clamp(e >> KP, -2^22, 2^22) modulo 2^48,
-  and epsilon = clamp(epsilon + ((e 2^8) >> KI), -2^22, 2^22). The shifts are
-  arithmetic.
+- A fed measurement uses the gains (kp, ki) of its gear (below). theta =
+  theta + clamp(e >> kp, -2^22, 2^22) modulo 2^48, and epsilon =
+  clamp(epsilon + ((e 2^8) >> ki), -2^22, 2^22). The shifts are arithmetic.
 - The in-tolerance run counts fed measurements with |e| <= LOCK_TOL 2^16 in a
   row, saturating at 16, and is cleared by any other.
 - In ACQUIRE, when m >= ACQ_COUNT and the run is 16 after a measurement, the
   state becomes LOCKED.
+
+The gear g of a measurement is the number of the bounds ACQ_COUNT >> 3,
+ACQ_COUNT >> 2 and ACQ_COUNT >> 1 that m exceeds, with m already
+incremented for that measurement. The gains narrow from gear to gear:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Gear
+     - kp
+     - ki
+   * - 0
+     - KP_ACQ
+     - KI_ACQ
+   * - 1
+     - min(KP_ACQ + 1, KP)
+     - min(KI_ACQ + 2, KI)
+   * - 2
+     - min(KP_ACQ + 2, KP)
+     - min(KI_ACQ + 4, KI)
+   * - 3
+     - KP
+     - KI
+
+The sums are exact (6 bits), so a gain near 31 is capped, never wrapped.
+Per frame, the loop is a PI loop with proportional gain 2^-kp and integral
+gain 2^(5-ki) on the drift. At the reset values the bounds are 20, 40 and
+80, and the gears are (3, 11), (4, 13), (5, 15) and (5, 16), with natural
+frequencies of 1/8, 1/16, 1/32 and 2^-5.5 per frame and damping 0.5, 0.5,
+0.5 and 0.71.
+
+The gears exist for epsilon. The measurement noise with a jitter of +-1 tick
+each way is about 0.41 tick RMS, and the wide acquisition gains that pull
+theta and epsilon in quickly leave epsilon hundreds of ppm off. Stepping
+the bandwidth down in halves lets each gear start from the estimate of the
+one before. The last ACQ_COUNT / 2 measurements before LOCKED run at the
+tracking gains, so epsilon has settled by the time LOCKED is declared.
+With ACQ_COUNT below 8 gear 0 is never used, and with ACQ_COUNT below 2
+every measurement uses KP and KI.
 
 While SNAPPED, at every tick and before anything else in the pass, theta =
 theta + rnd(epsilon, 8) modulo 2^48. The read position is then rho[n] =
@@ -308,7 +348,8 @@ Otherwise, in order:
 #. The measurement and the loop, then the RX table entry, for a packet that
    is newer than every packet before it. The measurement's lookup of
    ECHO_SEQ in the TX table also tells the agreement whether the packet
-   echoes a packet sent since this side's reset.
+   echoes a packet sent since this side's reset. When the measurement makes
+   the state LOST, the packet's later steps still run, after the clearing.
 #. The agreement fields of a packet that is newer than every packet before
    it (see the agreement rules), and the PEER register takes its epochs. Older packets are never used for
    agreement, so a side never takes an older view of its peer.
@@ -428,7 +469,7 @@ in this order:
 
 #. From a non-fresh packet, a fresh side takes the peer active as it stands,
    whatever its epoch, and clears FRESH. A pending it holds that is not
-   newer than the new active is dropped.
+   newer than the new active is dropped. This is an apply.
 #. The peer active, from a non-fresh packet only:
 
    - The same epoch as the active with other settings: the side that does
@@ -489,7 +530,8 @@ Modes and crossfade
 
 The effective mode is the active MODE, except that binaural falls back to
 local while the link is not LOCKED. MODE 3 cannot be written locally, and a
-MODE 3 that arrives in a peer's settings word is taken as local. When the effective mode of a tick
+MODE 3 that arrives in a peer's settings word is stored as received and
+acts as local. When the effective mode of a tick
 differs from the fade target, a crossfade starts at that tick from the fade
 target (the mode just reached, when a fade is cut short) to the new mode.
 For the 32 ticks k = 1..32 of the fade, o = sat16(o_from + rnd((o_to -
@@ -507,7 +549,8 @@ TX packets
   cleared is still sent, but no TX timestamp is recorded while LINK_EN is
   clear. Its payload is the frame buffer, and with
   CTRL.REDUNDANT (sampled at that tick) its redundant copy is the frame
-  buffer of the frame before, whether that frame was sent or not.
+  buffer of the frame before, whether that frame was sent or not. Positions
+  that no tick has written since a TICK_COUNT write carry undefined samples.
 - The TX side holds one packet in progress and one waiting. A packet is in
   progress from the cycle its first word is offered (TVALID rises) until its
   last word leaves. A packet is offered in the cycle after it is queued when
@@ -608,7 +651,8 @@ Targets
      - with a rate offset up to +-250 ppm, a one-way latency of 0.5 to 4 ms
        and a per-packet jitter uniform within +-1 tick: LOCKED within 256
        frames of the first packet, then an alignment error of at most 0.1
-       tick RMS and 0.5 tick peak
+       tick RMS over the first 100 frames after LOCKED and over any longer
+       span that starts at LOCKED, and at most 0.5 tick peak
    * - agreement
      - with no loss both sides apply a proposal on the same frame; with
        loss, both hold the same active settings within 2 frames after one
@@ -627,8 +671,9 @@ Targets
      - 533 MHz at the ASAP7 slow and fast corners
 
 The alignment error is the difference between theta and the true offset of
-the two tick counters at the same instant, sampled at every tick once
-LOCKED.
+the two tick counters at the same instant, sampled at every local tick from
+the first LOCKED tick on. The first 100 frames are 3,200 ticks, and the RMS
+over them includes whatever the lock left unsettled.
 
 Two-ear scene
 -------------
