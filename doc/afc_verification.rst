@@ -472,8 +472,9 @@ The sign-off targets of the AFC run outside CI, as those of Lintel-ATTN do.
 The figures in the README come from one run of each on commit 9340a6b, with
 the port loads and drive in ``syn/afc_constraints.sdc``. Its AFC RTL is that
 of d2a695b, which sets the ID of release 1.0 and is the last change to the
-AFC RTL. ``make afc-pnr`` ran first, then ``make afc-synth`` and ``make
-afc-gls`` on the netlist of that synthesis.
+AFC RTL. ``make afc-pnr`` ran first (4 minutes of wall time on a machine
+shared with other work), then ``make afc-synth`` (20 s) and ``make afc-gls``
+(2 minutes) on the netlist of that synthesis.
 
 - ``make afc-pnr`` synthesizes the block again with the router's layout
   figures and lays it out whole under the OpenROAD flow scripts, from

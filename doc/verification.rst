@@ -741,28 +741,39 @@ ones, as the specification states.
 Sign-off
 --------
 
-The sign-off targets run outside the per-landing CI. For release 1.0 each ran
-once on the final RTL:
+The sign-off targets run outside the per-landing CI. The figures in the
+README come from one run of each on commit 92c6c60, whose RTL holds the
+stream intake's fix for a host flush behind a staged first beat, with the
+port loads and drive in ``syn/constraints.sdc``. The wall times are those of
+a machine shared with other work.
 
-- ``make synth``: the whole block at the slow corner and 533 MHz. Setup slack
-  was +43.8 ps with ideal clocks and no buffering and +40.0 ps by the
-  synthesis tool's layout estimate. Two paths were moved in the RTL before
-  this run: the fade-in reach of the mask unit is registered a cycle ahead of
-  the mask command (it had missed by 84 ps), and the KV table finds the window
-  age of every layer before the layer select (it had missed by 25 ps).
-- ``make pnr``: synthesis, then layout of the whole block with its 56 RAM
-  macros, no unit split off and no reduced size. Every net was routed with no
-  router DRC violation and no slew, capacitance or fanout violation. Setup and
-  hold slack were positive at WC and BC. The equivalence checker proved the
-  routed netlist equal to the RTL, with the RAM macros compared at their pins.
-- ``make gls``: the netlist of ``make synth`` from X in four states left reset
-  with all seven control outputs known and idle. In the simulator's compiled
-  two-state mode it then took the weight load and 120 frames, the last eight
-  with a full window, and every mask matched the model bit-exactly.
+- ``make synth`` (25 s): the whole block at the slow corner and 533 MHz.
+  Setup slack was positive with ideal clocks and no buffering and by the
+  synthesis tool's layout estimate. Two paths were moved in the RTL for
+  timing: the fade-in reach of the mask unit is registered a cycle ahead of
+  the mask command (it had missed by 84 ps), and the KV table finds the
+  window age of every layer before the layer select (it had missed by 25 ps).
+- ``make pnr`` (6 minutes): synthesis, then layout of the whole block with
+  its 56 RAM macros, no unit split off and no reduced size. Every net was
+  routed with no router DRC violation and no slew, capacitance or fanout
+  violation. Setup and hold slack were positive at WC and BC, at the ports
+  as well. The equivalence checker proved the routed netlist equal to the
+  RTL, with the RAM macros compared at their pins.
+- ``make gls`` (6 minutes): the netlist of ``make synth`` from X in four
+  states left reset with all seven control outputs known and idle. In the
+  simulator's compiled two-state mode it then took the weight load and 120
+  frames, the last eight with a full window, and every mask matched the model
+  bit-exactly.
+
+Hold at WC is thin. We ran ``make pnr HOLD_SLACK_MARGIN=25`` on the same
+commit to see what a larger repair margin buys. It passed every check with
+hold at +7.2 ps WC and +12.8 ps BC, but with 177,751 standard cells against
+162,281, so the layout settings keep the margin at 15 ps.
 
 Not run: the flow's KLayout DRC deck and LVS on the GDS, timing with on-chip
-variation derates or crosstalk, and a four-state gate-level run of the frame
-path. The figures are in the README.
+variation derates or crosstalk, a four-state gate-level run of the frame
+path, and any gate-level run of the routed netlist, which the equivalence
+proof alone covers. The figures are in the README.
 
 CI time
 -------
