@@ -34,7 +34,7 @@ set_load $output_load [all_outputs]
 set data_inputs [lsearch -inline -all -not -exact $inputs [get_ports rst_ni]]
 set_driving_cell -lib_cell $input_driver -pin Y $data_inputs
 
-# rst_ni takes a transition instead of a driving cell. Layout removes the
-# synthesized reset buffers before placement and builds the tree again after
-# it, and a driving cell would in between be timed into the whole reset net.
+# rst_ni takes a transition instead of a driving cell. Placement removes the
+# synthesized reset buffers, and only the port buffer that it adds then keeps
+# a driving cell from being timed into every reset gate of the block.
 set_input_transition $reset_transition [get_ports rst_ni]
