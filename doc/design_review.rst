@@ -228,7 +228,7 @@ status of each test is in the known-issues list of the README.
        softmax sums each block from zero in carry-save form and merges it into
        the head sums over two half-width stages, with block ends at least three
        cycles apart. Latency and lane utilization were measured again.
-     - ``make synth`` (+43.8 ps with ideal clocks, after D12); ``make pnr``;
+     - ``make synth`` (+5.7 ps with ideal clocks, after D12); ``make pnr``;
        ``test_smax.test_short_blocks``; ``test_top.main`` (latency 11,482
        cycles, utilization 93.8%)
    * - D7
@@ -295,7 +295,7 @@ status of each test is in the known-issues list of the README.
        ABC's ``dsec`` showed equivalent to the old table. The mask change is
        checked by the top-level tests, whose masks match the model
        bit-exactly, the fade-in frames after each bypass included.
-     - ``make synth`` (+43.8 ps with ideal clocks); ``make formal``;
+     - ``make synth`` (+5.7 ps with ideal clocks); ``make formal``;
        ``test_top.main``; ``test_top_recovery_deadline``
 
 Lintel-AFC
