@@ -1,4 +1,5 @@
 import statistics
+import time
 
 import bf_regs as regs
 import cocotb
@@ -20,6 +21,16 @@ from bf_peer import FRAME_TICKS
 PERIOD = 260
 LATENCY_TICKS = 12
 LOCK_FRAMES = 256
+ALIGN_RMS = 0.1
+ALIGN_PEAK = 0.5
+TICKS_PER_MS = 16
+SPAN_FRAMES = 100  # frames after LOCKED that the alignment target is held over
+WINDOW_FRAMES = 20
+READBACK_FRAMES = 10
+FIRST_PACKET_TICKS = 128  # a frame, 4 ms and the jitter, rounded up
+POLL_CYCLES = 1024  # the lock and the readbacks need no finer step, and each wake costs CPU time
+# rate offset of the right ear (ppm) and one-way latency (ms), both signs near the limits and in the middle
+SYNC_DRAWS = [(-116, 2.36), (245, 3.9), (-245, 0.6), (120, 1.5)]
 BINAURAL_ADAPT = regs.MODE_BINAURAL | regs.SET_ADAPT | 4 << regs.SET_MU_SHIFT_SHIFT
 
 
@@ -94,6 +105,127 @@ async def lock_rate_offset(dut, ppm):
         figure(env.log, "%s alignment error over the %d ticks after the lock: %.3f tick RMS, %.3f tick peak, "
                "%.3f tick mean (not held to the target here)", side.name, count, rms, peak, mean)
     assert lock_frames <= LOCK_FRAMES, f"LOCKED after {lock_frames:.1f} frames"
+
+
+# ALIGNMENT FROM LOCKED ON
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+async def read_loop(env, side):
+    """STATUS, theta and epsilon read at a quiet point, each compared with the model by the scoreboard."""
+    await env.wait_until(lambda: not side.board.pass_may_run(env.cycle_now()) and side.mic.current is None, step=8)
+    status = await side.read(regs.STATUS)
+    theta = (await side.read(regs.THETA_INT)) << 24 | await side.read(regs.THETA_FRAC)
+    epsilon = signed(await side.read(regs.EPSILON), 24)
+    return side.ticks, status & 3, theta, epsilon
+
+
+async def readbacks(env, side, last_tick, every):
+    values = []
+    while side.ticks + every < last_tick:
+        values.append(await read_loop(env, side))
+        target = side.ticks + every
+        await env.wait_until(lambda: side.ticks >= target, step=POLL_CYCLES)
+    return values
+
+
+def span_figures(side, other, period):
+    """Lock time and the alignment error over the span after LOCKED, from the transfer cycles of both ears."""
+    records = side.board.records
+    cycles = side.mic_cycles[len(side.mic_cycles) - len(records):]
+    locked = next((index for index, record in enumerate(records) if record.link_state == 2), None)
+    if locked is None or not side.rx.delivered:
+        return None
+    span = SPAN_FRAMES * FRAME_TICKS
+    first_packet = side.rx.delivered[0][2]
+    figures = {
+        "lock_frames": (cycles[locked] - first_packet) / (period * FRAME_TICKS),
+        "lock_tick": records[locked].n,
+        "epsilon_lock": signed(records[locked].epsilon, 24),
+        "epsilon_end": signed(records[min(locked + span, len(records)) - 1].epsilon, 24),
+        "unlocked": sum(record.link_state != 2 for record in records[locked:locked + span]),
+    }
+    errors = alignment_errors(records[locked:locked + span], cycles[locked:locked + span],
+                              interpolated_index(other.mic_cycles))
+    figures["ticks"] = len(errors)
+    if errors:
+        figures["rms"] = statistics.fmean(error * error for error in errors) ** 0.5
+        figures["peak"] = max(abs(error) for error in errors)
+        figures["mean"] = statistics.fmean(errors)
+        width = WINDOW_FRAMES * FRAME_TICKS
+        figures["windows"] = [statistics.fmean(errors[start:start + width]) for start in range(0, len(errors), width)]
+    return figures
+
+
+@cocotb.test()
+@cocotb.parametrize((("ppm", "latency_ms"), SYNC_DRAWS))
+async def sync_after_lock(dut, ppm, latency_ms):
+    """Both ears with the loop gains, ACQ_COUNT, TOLERANCE, LINK_TIMEOUT and LEAD at their reset values and jitter
+    of +-1 tick each way: LOCKED within 256 frames of each ear's first packet, then at most 0.1 tick RMS and 0.5 tick
+    peak of alignment error over the frames right after LOCKED, with theta and epsilon read back every few frames."""
+    started = time.process_time()
+    span = SPAN_FRAMES * FRAME_TICKS
+    tail = 2 * FRAME_TICKS
+    lock_limit = FIRST_PACKET_TICKS + LOCK_FRAMES * FRAME_TICKS
+    ticks = lock_limit + span + tail
+    env = await pair_start(dut, bound_cycles=int(ticks * PERIOD * 1.001) + 400_000)
+    left, right = env.sides
+    seed = 0x900 + SYNC_DRAWS.index((ppm, latency_ms))
+    latency_ticks = latency_ms * TICKS_PER_MS
+    await pair_up(env, seed, ticks, PERIOD, latency_ticks, ppm=ppm, acq_count=None, lead=None)
+    await env.wait_until(lambda: both_locked(env) or left.ticks >= lock_limit, step=POLL_CYCLES)
+
+    # Each ear runs on for the span from here, which covers the span after its own lock.
+    if both_locked(env):
+        for side in env.sides:
+            side.send(side.mic.samples, span + tail)
+        tasks = [cocotb.start_soon(readbacks(env, side, side.ticks + span, READBACK_FRAMES * FRAME_TICKS))
+                 for side in env.sides]
+        reads = {side.name: await task for side, task in zip(env.sides, tasks)}
+    else:
+        for side in env.sides:
+            side.send(side.mic.samples, tail)
+        reads = {side.name: [] for side in env.sides}
+    await env.settle()
+
+    results = {}
+    periods = {"left": PERIOD, "right": PERIOD * (1 + ppm * 1e-6)}
+    for side, other in ((left, right), (right, left)):
+        figures = results[side.name] = span_figures(side, other, periods[side.name])
+        if figures is None:
+            figure(env.log, "%s: %+d ppm, %.2f ms: not LOCKED by tick %d", side.name, ppm, latency_ms, side.ticks)
+            continue
+        figure(env.log, "%s: %+d ppm, %.2f ms: LOCKED at tick %d, %.1f frames after the first packet (target %d), "
+               "epsilon %d at LOCKED and %d at the span's end", side.name, ppm, latency_ms, figures["lock_tick"],
+               figures["lock_frames"], LOCK_FRAMES, figures["epsilon_lock"], figures["epsilon_end"])
+        if figures["ticks"]:
+            figure(env.log, "%s: alignment error over %d ticks after LOCKED: %.3f tick RMS, %.3f tick peak "
+                   "(targets %.1f, %.1f), %.3f tick mean, %d ticks out of LOCKED, %d-frame means %s", side.name,
+                   figures["ticks"], figures["rms"], figures["peak"], ALIGN_RMS, ALIGN_PEAK, figures["mean"],
+                   figures["unlocked"], WINDOW_FRAMES, " ".join(f"{mean:+.3f}" for mean in figures["windows"]))
+        for tick, state, theta, epsilon in reads[side.name]:
+            env.log.info("%s readback at tick %d: state %d, theta %#014x, epsilon %d", side.name, tick, state, theta,
+                         epsilon)
+    await finish(env)
+    for side in env.sides:
+        figure(env.log, "%s: %d exact register reads, %d during a pass", side.name, side.board.exact_reads,
+               side.board.loose_reads)
+    figure(env.log, "%+d ppm, %.2f ms: %.1f CPU seconds", ppm, latency_ms, time.process_time() - started)
+
+    misses = []
+    for name, figures in results.items():
+        if figures is None:
+            misses.append(f"{name} not LOCKED")
+            continue
+        if figures["lock_frames"] > LOCK_FRAMES:
+            misses.append(f"{name} LOCKED after {figures['lock_frames']:.1f} frames")
+        if figures["unlocked"] or figures["ticks"] < span:
+            misses.append(f"{name} out of LOCKED in {figures['unlocked']} ticks of {figures['ticks']} measured")
+        if figures["ticks"] and (figures["rms"] > ALIGN_RMS or figures["peak"] > ALIGN_PEAK):
+            misses.append(f"{name} alignment error {figures['rms']:.3f} tick RMS, {figures['peak']:.3f} tick peak")
+    assert not misses, "; ".join(misses)
 
 
 # AGREEMENT

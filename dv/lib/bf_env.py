@@ -818,10 +818,12 @@ async def load_beam(side, front=CARDIOID_FRONT, rear=CARDIOID_REAR):
 async def link_settings(side, period, acq_count=4, timeout=None, delay=None, redundant=False, left=False,
                         tick_count=None, lead=3):
     """Settings of a link test, then LINK_EN. LEAD 3 keeps runs short and still covers a crossing at the
-    latencies used (3 frames and D against two trips)."""
+    latencies used (3 frames and D against two trips). LEAD or ACQ_COUNT given as None keeps its reset value."""
     await side.write(regs.TICK_RECIP, tick_recip(period))
-    await side.write(regs.LEAD, lead)
-    await side.write(regs.ACQ_COUNT, acq_count)
+    if lead is not None:
+        await side.write(regs.LEAD, lead)
+    if acq_count is not None:
+        await side.write(regs.ACQ_COUNT, acq_count)
     if timeout is not None:
         await side.write(regs.LINK_TIMEOUT, timeout)
     if delay is not None:
@@ -921,12 +923,13 @@ async def pair_start(dut, bound_cycles):
 
 
 async def pair_up(env, seed, ticks, period, latency_ticks, ppm=250.0, jitter=True, acq_count=4, timeout=None,
-                  redundant=False, **faults):
+                  redundant=False, lead=3, **faults):
     """Both ears with a fixed beam and the link on; the right ear's ticks are ppm slower than the left's."""
     left, right = env.sides
     for side, is_left in ((left, True), (right, False)):
         await load_beam(side)
-        await link_settings(side, period, acq_count=acq_count, timeout=timeout, left=is_left, redundant=redundant)
+        await link_settings(side, period, acq_count=acq_count, timeout=timeout, left=is_left, redundant=redundant,
+                            lead=lead)
     l2r, r2l = link_pair(seed, latency_ticks * period, period if jitter else 0, **faults)
     env.connect_pair(l2r, r2l)
     left.send(seeded_pairs(seed), ticks)
