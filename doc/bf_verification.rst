@@ -451,6 +451,14 @@ instance against the scripted peer.
        packet. At -250 ppm ACQ_COUNT is 4 to keep the run short. The
        alignment error is logged but not held to its target (see the known
        gaps).
+   * - ``test_bf_pair.sync_after_lock`` (-116 ppm and 2.36 ms, +245 ppm
+       and 3.9 ms, -245 ppm and 0.6 ms, +120 ppm and 1.5 ms)
+     - the loop gains, ACQ_COUNT, TOLERANCE and LINK_TIMEOUT at their reset
+       values, with jitter of +-1 tick each way. Each ear must lock within
+       256 frames of its first packet and then hold the alignment error to
+       0.1 tick RMS and 0.5 tick peak over the 100 frames after LOCKED.
+       Theta and epsilon are read back every 10 frames. All four draws
+       fail today and are listed as known issues.
    * - ``test_bf_pair.agreement_no_loss``
      - a proposal applied on both ears on the same audio frame T
    * - ``test_bf_pair.agreement_after_loss``
