@@ -156,6 +156,12 @@ def span_figures(side, other, period):
         figures["mean"] = statistics.fmean(errors)
         width = WINDOW_FRAMES * FRAME_TICKS
         figures["windows"] = [statistics.fmean(errors[start:start + width]) for start in range(0, len(errors), width)]
+
+    # from LOCKED to the end of the run
+    errors = alignment_errors(records[locked:], cycles[locked:], interpolated_index(other.mic_cycles))
+    figures["run_ticks"] = len(errors)
+    figures["run_rms"] = statistics.fmean(error * error for error in errors) ** 0.5 if errors else None
+    figures["run_peak"] = max((abs(error) for error in errors), default=None)
     return figures
 
 
@@ -205,6 +211,8 @@ async def sync_after_lock(dut, ppm, latency_ms):
                    "(targets %.1f, %.1f), %.3f tick mean, %d ticks out of LOCKED, %d-frame means %s", side.name,
                    figures["ticks"], figures["rms"], figures["peak"], ALIGN_RMS, ALIGN_PEAK, figures["mean"],
                    figures["unlocked"], WINDOW_FRAMES, " ".join(f"{mean:+.3f}" for mean in figures["windows"]))
+            figure(env.log, "%s: alignment error over the %d LOCKED ticks to the end of the run: %.3f tick RMS, "
+                   "%.3f tick peak", side.name, figures["run_ticks"], figures["run_rms"], figures["run_peak"])
         for tick, state, theta, epsilon in reads[side.name]:
             env.log.info("%s readback at tick %d: state %d, theta %#014x, epsilon %d", side.name, tick, state, theta,
                          epsilon)
@@ -225,6 +233,9 @@ async def sync_after_lock(dut, ppm, latency_ms):
             misses.append(f"{name} out of LOCKED in {figures['unlocked']} ticks of {figures['ticks']} measured")
         if figures["ticks"] and (figures["rms"] > ALIGN_RMS or figures["peak"] > ALIGN_PEAK):
             misses.append(f"{name} alignment error {figures['rms']:.3f} tick RMS, {figures['peak']:.3f} tick peak")
+        if figures["run_ticks"] and (figures["run_rms"] > ALIGN_RMS or figures["run_peak"] > ALIGN_PEAK):
+            misses.append(f"{name} alignment error to the end of the run {figures['run_rms']:.3f} tick RMS, "
+                          f"{figures['run_peak']:.3f} tick peak")
     assert not misses, "; ".join(misses)
 
 
