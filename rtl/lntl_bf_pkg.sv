@@ -65,6 +65,12 @@ package lntl_bf_pkg;
   localparam int unsigned EpsW = 24;  // units of 2^-32 tick per tick
   localparam int unsigned EpsStepShift = 8;  // epsilon to theta units
   localparam int unsigned GainW = 5;
+  localparam int unsigned GearW = 2;  // 0 acquisition to 3 tracking
+  localparam int unsigned GearFirstShift = 3;  // gear 1 above ACQ_COUNT / 8
+  localparam int unsigned GearSecondShift = 2;  // gear 2 above ACQ_COUNT / 4
+  localparam int unsigned GearTrackShift = 1;  // tracking gains above ACQ_COUNT / 2
+  localparam int unsigned KpGearStep = 1;  // KP_ACQ step per gear, capped at KP
+  localparam int unsigned KiGearStep = 2;  // KI_ACQ step per gear, capped at KI
   localparam int unsigned TolW = 16;  // units of 2^-8 tick
   localparam int unsigned MeasCountW = 8;
   localparam int unsigned RunW = 5;
@@ -130,6 +136,14 @@ package lntl_bf_pkg;
 
   localparam logic SideLeft = 1'b1;
   localparam logic SideRight = 1'b0;
+
+  // GEARS OF THE LOOP
+  typedef enum logic [GearW-1:0] {
+    GearAcquire = 2'd0,
+    GearFirst   = 2'd1,
+    GearSecond  = 2'd2,
+    GearTrack   = 2'd3
+  } gear_e;
 
   // LINK STATES
   typedef enum logic [1:0] {
@@ -286,8 +300,8 @@ package lntl_bf_pkg;
   localparam logic [GainW-1:0] KpAcqReset = 5'd3;
   localparam logic [GainW-1:0] KiAcqReset = 5'd11;
   localparam logic [GainW-1:0] KpReset = 5'd5;
-  localparam logic [GainW-1:0] KiReset = 5'd15;
-  localparam logic [AcqCountW-1:0] AcqCountReset = 8'd96;
+  localparam logic [GainW-1:0] KiReset = 5'd16;
+  localparam logic [AcqCountW-1:0] AcqCountReset = 8'd160;
   localparam logic [TimeoutW-1:0] LinkTimeoutReset = 8'd32;
   localparam logic [TolW-1:0] LockTolReset = 16'd384;  // 1.5 ticks
   localparam logic [TolW-1:0] UnlockTolReset = 16'd1024;  // 4 ticks
