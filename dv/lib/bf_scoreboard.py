@@ -1,10 +1,12 @@
 import bf_regs as regs
+import bf_rules as rules
 from bf_model import BfModel
 
 from bf_peer import check as packet_check
 
 PASS_BOUND = 256
 STATUS_STABLE = ~regs.STATUS_BUSY & 0xFFFFFFFF
+THETA_FRACTION_MASK = 0xFFFFFF
 ERRORS_LOGGED = 20
 # registers that a pass changes at a cycle of its own, so a read during a pass may see the old or the new value
 SETTLING = tuple(regs.COUNTERS) + (
@@ -46,6 +48,8 @@ class BfScoreboard:
         self.last_tick = None
         self.out_offered = 0
         self.before = {}
+        self.before_thetas = None  # theta before the last pass and after its per-tick step
+        self.fraction_choices = None  # fractions THETA_FRAC may hold after a THETA_INT read during a pass
         self.rx_words = []
         self.rx_first = None
         self.tx_expected = None
@@ -80,6 +84,8 @@ class BfScoreboard:
             return
         if tick is not None:
             self.before = {addr: model.read(addr) for addr in SETTLING}
+            stepped = rules.theta_tick(model.theta, model.epsilon) if model.snapped else model.theta
+            self.before_thetas = (model.theta, stepped)
             value = model.mic(cycle, *tick)
             self.expected.append(value)
             self.records.append(model.last)
@@ -159,6 +165,19 @@ class BfScoreboard:
             data &= STATUS_STABLE
             value &= STATUS_STABLE
         running = with_tick or self.pass_may_run(cycle)
+        if addr == regs.THETA_INT:
+            after = model.theta & THETA_FRACTION_MASK
+            self.fraction_choices = None
+            if running and self.before_thetas is not None:
+                self.fraction_choices = tuple(theta & THETA_FRACTION_MASK for theta in self.before_thetas) + (after,)
+        if addr == regs.THETA_FRAC and self.fraction_choices is not None:
+            self.loose_reads += 1
+            self.reads.append((cycle, addr, data, pslverr, False))
+            if data not in self.fraction_choices:
+                choices = ", ".join(f"{choice:#x}" for choice in self.fraction_choices)
+                self.error(f"cycle {cycle}: read {addr:#05x} = {data:#x} after a THETA_INT read during a pass, "
+                           f"model one of {choices}")
+            return
         if running and addr in SETTLING:
             before = self.before.get(addr, value)
             if addr == regs.STATUS:
