@@ -259,12 +259,18 @@ async def b4_fade_and_restart(dut):
 @cocotb.test()
 async def b5_duplicates_and_retries(dut):
     """While LOCKED, a duplicate 16 ticks after its original, three duplicates in a row, and two packets that
-    arrive only as a late retry: the alignment error stays within 0.1 tick RMS and 0.5 tick peak."""
-    ticks = 1300
+    arrive only as a late retry: the alignment error stays within 0.1 tick RMS and 0.5 tick peak.
+
+    ACQ_COUNT keeps its reset value, because the target holds for a lock whose last measurements ran at the
+    tracking gains, and with a small ACQ_COUNT LOCKED comes before epsilon has settled."""
+    lock_limit = 128 + 256 * FRAME_TICKS
+    after_lock = 720
+    ticks = lock_limit + after_lock
     env = await single_start(dut, bound_cycles=ticks * PERIOD + 400_000)
     side = env.side
-    peer, link = await single_up(env, 0xB6, ticks)
-    await wait_locked(env, [side], 800)
+    peer, link = await single_up(env, 0xB6, ticks, acq_count=None)
+    await wait_locked(env, [side], lock_limit)
+    side.send(side.mic.samples, after_lock)
     frame = side.ticks // FRAME_TICKS + 2
     link.duplicate(frame, after=16 * PERIOD)
     for offset in (4, 5, 6):
