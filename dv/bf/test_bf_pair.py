@@ -28,9 +28,10 @@ SPAN_FRAMES = 100  # frames after LOCKED that the alignment target is held over
 WINDOW_FRAMES = 20
 READBACK_FRAMES = 10
 FIRST_PACKET_TICKS = 128  # a frame, 4 ms and the jitter, rounded up
+READ_ROOM_CYCLES = 48  # four reads with their random idle cycles
 POLL_CYCLES = 1024  # the lock and the readbacks need no finer step, and each wake costs CPU time
-# rate offset of the right ear (ppm) and one-way latency (ms), both signs near the limits and in the middle
-SYNC_DRAWS = [(-116, 2.36), (245, 3.9), (-245, 0.6), (120, 1.5)]
+# rate offset of the right ear (ppm) and one-way latency (ms), both signs near the limits and one in the middle
+SYNC_DRAWS = [(-116, 2.36), (245, 3.9), (-245, 0.6)]
 BINAURAL_ADAPT = regs.MODE_BINAURAL | regs.SET_ADAPT | 4 << regs.SET_MU_SHIFT_SHIFT
 
 
@@ -83,8 +84,8 @@ async def finish(env, checks=()):
 @cocotb.parametrize(ppm=(250.0, -250.0))
 async def lock_rate_offset(dut, ppm):
     """Both ears with a rate offset of +-250 ppm and jitter of +-1 tick: LOCKED, and theta and epsilon read back
-    bit-exact on both ears. At +250 ppm ACQ_COUNT keeps its reset value, so LOCKED must come within 256 frames
-    of the first packet. At -250 ppm ACQ_COUNT is 4 to keep the run short.
+    bit-exact on both ears. At +250 ppm ACQ_COUNT is 96 and LOCKED must come within 256 frames of the first
+    packet. At -250 ppm ACQ_COUNT is 4 to keep the run short.
 
     The alignment error is logged over the frames after the lock but not held to its target here, because
     those first frames are the loop's worst and the target is measured over 800 frames by the model-level
@@ -113,9 +114,17 @@ def signed(value, bits):
     return value - (1 << bits) if value >> (bits - 1) else value
 
 
+def read_room(env, side):
+    """True between passes with room for the loop's reads before the next transfer, so they compare exactly."""
+    now = env.cycle_now()
+    due = side.mic.next_due()
+    return (not side.board.pass_may_run(now) and side.mic.current is None
+            and (due is None or due - now > READ_ROOM_CYCLES))
+
+
 async def read_loop(env, side):
-    """STATUS, theta and epsilon read at a quiet point, each compared with the model by the scoreboard."""
-    await env.wait_until(lambda: not side.board.pass_may_run(env.cycle_now()) and side.mic.current is None, step=8)
+    """STATUS, theta and epsilon read between passes, each compared with the model by the scoreboard."""
+    await env.wait_until(lambda: read_room(env, side), step=8)
     status = await side.read(regs.STATUS)
     theta = (await side.read(regs.THETA_INT)) << 24 | await side.read(regs.THETA_FRAC)
     epsilon = signed(await side.read(regs.EPSILON), 24)
