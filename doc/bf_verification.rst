@@ -1614,7 +1614,7 @@ Known gaps
   are checked against a range, STATUS.BUSY only as clear between passes and
   ``irq_o`` only at quiet points. Writes of the link and loop settings and
   interrupt clears that meet a pass are not made by any test.
-- The loss target with REDUNDANT set is missed under jitter (5,637 and 2,493
+- The loss target with REDUNDANT set is missed under jitter (5,302 and 1,464
   changed samples), because the lost packet's timestamps are missing from
   the loop.
   It is met on the RTL only with a fixed latency and equal tick periods
@@ -1633,15 +1633,13 @@ Known gaps
   jitter that a 100-frame RMS exceeds 0.1 tick in about one window in ten,
   by a float64 simulation of the loop alone. The gear shift does not change
   that floor.
-- The top-level pair tests log the alignment error over their short runs but
-  do not hold it to the target. ``lock_rate_offset`` sets ACQ_COUNT 96 at
-  +250 ppm and 4 at -250 ppm, so its loop reaches the tracking gains at
-  m = 49 or m = 3 and its runs end soon after LOCKED. The span of the
-  target (the first 100 frames after LOCKED) is measured at model level
-  only. A pair-bench run at the reset ACQ_COUNT of 160 locks after about
-  163 frames and needs more than 256 frames of run to cover the span. Only
-  ``b5_duplicates_and_retries`` holds the target on the RTL, against a
-  scripted peer with ACQ_COUNT 4.
+- ``lock_rate_offset`` sets ACQ_COUNT 96 at +250 ppm and 4 at -250 ppm and
+  logs the alignment error without holding it to the target.
+  ``sync_after_lock`` holds the target on the RTL at the reset ACQ_COUNT over
+  the first 100 frames after LOCKED and to the end of the run, in three draws
+  of one seed each. The spread of rate offsets and latencies rests on ``make
+  bf-accuracy``. The RTL's theta is compared with the model every 10 frames
+  and at the end, and the per-tick error is taken from the model's theta.
 - The top-level tests tick every 260 cycles, not every 33,312, so the
   fraction of the local time and the timestamps are exercised at a coarse
   grain in the RTL. The model-level runs use the real period.
