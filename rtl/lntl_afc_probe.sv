@@ -12,9 +12,10 @@ module lntl_afc_probe
 );
 
   localparam int unsigned StateW = SeedW;
-  localparam int unsigned EnvSlice = 8;  // envelope bytes of the level multiply
+  localparam int unsigned EnvSlice = 6;  // envelope bits in each part of the level multiply
+  localparam int unsigned EnvSlices = EnvW / EnvSlice;
   localparam int unsigned EnvPartW = EnvSlice + RatioW;
-  localparam int unsigned EnvSumW = 2 * EnvSlice + RatioW;
+  localparam int unsigned EnvSumW = EnvW + RatioW - EnvSlice;  // without the low slice bits
   localparam int unsigned RawW = RatioW;  // (env ratio) >> 24, as env is below 2^24
   localparam int unsigned LevelSplit = 8;  // level bits in the low half of the sample multiply
   localparam int unsigned LevelHighW = LevelW - LevelSplit;
@@ -58,9 +59,9 @@ module lntl_afc_probe
   env_t env_q;
 
   // LEVEL PIPELINE
-  logic [EnvPartW-1:0] level_high_q;
-  logic [EnvPartW-1:0] level_mid_q;
-  logic [RatioW-1:0] level_low_q;  // without its low byte
+  logic [EnvSlices-1:1][EnvPartW-1:0] level_part_q;
+  logic [RatioW-1:0] level_low_q;  // without its low slice bits
+  logic [EnvSumW-1:0] level_sum;
   logic [RawW-1:0] raw_q;
   logic [RawW-1:0] lifted;
   logic [LevelW-1:0] level;
@@ -130,16 +131,23 @@ module lntl_afc_probe
 
   // LEVEL PIPELINE
   always_ff @(posedge clk_i) begin
-    level_high_q <= env_q[2*EnvSlice+:EnvSlice] * regs.cfg.ratio;
-    level_mid_q <= env_q[EnvSlice+:EnvSlice] * regs.cfg.ratio;
+    for (int slice = 1; slice < EnvSlices; slice++) begin
+      level_part_q[slice] <= env_q[slice*EnvSlice+:EnvSlice] * regs.cfg.ratio;
+    end
     level_low_q <= RatioW'((EnvPartW'(env_q[0+:EnvSlice]) * EnvPartW'(regs.cfg.ratio)) >> EnvSlice);
   end
 
-  // The low byte of the low product meets only zeros in the full sum and never carries, so it
-  // is dropped and the add stays at 32 bits.
+  // The low slice bits of the lowest product meet only zeros in the full sum and never carry,
+  // so they are dropped and the add stays at 34 bits.
+  always_comb begin
+    level_sum = EnvSumW'(level_low_q);
+    for (int slice = 1; slice < EnvSlices; slice++) begin
+      level_sum += EnvSumW'(level_part_q[slice]) << ((slice - 1) * EnvSlice);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    raw_q <= RawW'(((EnvSumW'(level_high_q) << EnvSlice) + EnvSumW'(level_mid_q)
-        + EnvSumW'(level_low_q)) >> (EnvSumW - RawW));
+    raw_q <= RawW'(level_sum >> (EnvSumW - RawW));
   end
 
   // PROBE_MAX applies last, so it wins over a larger PROBE_MIN.
