@@ -469,12 +469,13 @@ Sign-off
 --------
 
 The sign-off targets of the AFC run outside CI, as those of Lintel-ATTN do.
-The figures in the README come from one run of each on commit 9340a6b, with
-the port loads and drive in ``syn/afc_constraints.sdc``. Its AFC RTL is that
-of d2a695b, which sets the ID of release 1.0 and is the last change to the
-AFC RTL. ``make afc-pnr`` ran first (4 minutes of wall time on a machine
-shared with other work), then ``make afc-synth`` (20 s) and ``make afc-gls``
-(2 minutes) on the netlist of that synthesis.
+The figures in the README come from one run of each on commit 1d5f943, with
+the port loads and drive in ``syn/afc_constraints.sdc``. That commit is the
+last change to the AFC RTL. It splits the probe's level multiply in four 6-bit
+envelope slices, and the rest of the AFC RTL is that of d2a695b, which sets
+the ID of release 1.0. ``make afc-synth`` ran first (10 s), then ``make
+afc-pnr`` (4 minutes of wall time on a machine shared with other work) and
+``make afc-gls`` (2 minutes) on the netlist of that synthesis.
 
 - ``make afc-pnr`` synthesizes the block again with the router's layout
   figures and lays it out whole under the OpenROAD flow scripts, from
@@ -501,10 +502,10 @@ shared with other work), then ``make afc-synth`` (20 s) and ``make afc-gls``
   ticks with stalls, bursts, underruns and host traffic) on the same netlist,
   scored against the model as in RTL simulation.
 
-The layout met every check on its first attempt, and no RTL change was made
-for timing. ``make afc-synth`` misses the clock with ideal clocks before
-repair (see the README's known issues), which no sign-off check covers. Some
-limits of these runs matter for reading them:
+The layout met every check on its first attempt. The probe's slices were
+changed so that ``make afc-synth`` meets the clock with ideal clocks before
+repair, and that margin holds for this netlist only (see the README's known
+issues). Some limits of these runs matter for reading them:
 
 - The top-level test runs in the simulator's compiled two-state mode from a
   random start state, with one seed, no timing and the flow's flip-flop
