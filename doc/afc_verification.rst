@@ -399,8 +399,8 @@ Verilator.
      - 97.0% (32 of 33)
      -
    * - whole block
-     - 99.5% (742 of 746)
-     - 98.6% (345 of 350)
+     - 99.5% (745 of 749)
+     - 98.6% (347 of 352)
      - 27 of 27 cover points
 
 ``lntl_afc.sv`` holds only instances and has no point to count. Verilator

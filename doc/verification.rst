@@ -661,8 +661,12 @@ chosen set is the smax bench, ``test_top_cover``, ``test_top_coverage``,
      - 649
      - ``c_gap_112``, ``c_rotated_page_abort``
 
-The chosen runs give 99.6% of lines (2,536 of 2,545) and 98.9% of branches
-(1,107 of 1,119) and all 55 cover points. All measured runs together give
+The chosen runs gave 99.6% of lines (2,536 of 2,545) and 98.9% of branches
+(1,107 of 1,119) and all 55 cover points when the set was chosen. On the
+current RTL, whose stream intake has one more branch for a host flush that
+arrives while the staged first beat owes an earlier one, ``make coverage``
+gives 99.6% (2,544 of 2,554) and 98.8% (1,112 of 1,125) with all 55 points.
+That branch is reached by ``test_top_review``, which is not in the set. All measured runs together give
 99.6% and 99.0% (1,108 branches). The report script gave these figures from
 the run folders, not from one ``make coverage`` run of the chosen set. The
 one complete ``make coverage`` run, on an earlier set (nine of the cheaper
