@@ -1564,7 +1564,7 @@ CI cost
 ``make test-bf`` runs ``make bf-accuracy``, the two unit benches and the
 top-level modules. The model tests run in ``make test-model``, the 30 mutant
 rows in ``make mutants``, and ``make model`` and ``make bf-synth`` stay
-outside CI. The figures below come from the ``.ci/run`` of af40861 on six
+outside CI. The figures below come from the ``.ci/run`` of adba15f on eight
 cores (the verification notes of Lintel-ATTN, CI time, give the whole run).
 ``make bf-accuracy`` and the model tests run inside ``make test`` and
 ``make test-model``, which log no time of their own, so their figures come
@@ -1578,24 +1578,24 @@ the three BF test files.
    * - Target
      - Wall s
      - CPU s
-   * - ``make test-bf-pair-test_bf_review``
-     - 391
-     - 390
    * - ``make test-bf-pair-test_bf_pair``
-     - 299
-     - 298
+     - 453
+     - 452
+   * - ``make test-bf-pair-test_bf_review``
+     - 244
+     - 243
    * - ``make test-bf-pair-test_bf_corners``
-     - 165
-     - 165
+     - 91
+     - 91
    * - ``make test-bf-top-test_bf_top``
-     - 113
-     - 110
+     - 58
+     - 58
    * - ``make test-bf-unit-jbuf``
-     - 26
-     - 25
+     - 13
+     - 13
    * - ``make test-bf-unit-lane``
-     - 7
-     - 7
+     - 5
+     - 4
    * - ``make bf-accuracy`` (separate run, two processes)
      - 20 to 23
      - 41 to 47
@@ -1604,8 +1604,7 @@ the three BF test files.
      - about 10
 
 The 30 mutant rows of Lintel-BF each run one test, most of them under a
-minute. Together the block adds about 1,400 CPU-seconds to ``.ci/run``,
-within its 30 CPU-minutes.
+minute. The top-level modules and benches take 861 CPU-seconds of that run.
 
 Known gaps
 ----------
