@@ -471,6 +471,68 @@ plan was fixed as below before the RTL was written.
        measurement beyond UNLOCK_TOL is an outlier, counted and not fed to
        the loop.
      - ``test_bf_review.b5_duplicates_and_retries``
+   * - B6
+     - The tracking gains (5, 16) leave a stationary theta error of about
+       0.063 tick RMS under the 0.41 tick measurement noise, with a time
+       constant near 64 frames, so the RMS over 100 frames varies widely
+       between seeds. A float simulation of the loop equations (one
+       measurement per frame at a fixed age, not the bit-exact model) gave
+       more than 0.1 tick RMS over the first 100 frames after LOCKED on 43
+       of 500 seeds at +250 ppm and 4 ms (up to 0.178) and on 31 of 500 at
+       0 ppm and 0.5 ms, with a median near 0.06.
+     - high
+     - No gain change is proposed, because narrower tracking gains slow
+       gear 3 against the 256-frame lock budget. The target is measured
+       over a seed sweep and its miss rate reported.
+     - open, needs a seed sweep of the synchronization target on the model
+   * - B7
+     - Loop settings are sampled when they are used, but no step of a pass
+       has a cycle. With ACQ_COUNT 160 and m = 79, a write of ACQ_COUNT 158
+       during the pass that measures gives m = 80 gear 2 (5, 15) or gear 3
+       (5, 16), and with e = 1 tick epsilon moves by 2^17 or 2^16. A write
+       in the transfer cycle gets the old value by the rule for requests
+       that meet a pass and the new one by the register notes. If the gear
+       and the lock check see different values (160 and then 40 at m = 40
+       with a run of 16), LOCKED is declared on a gear 1 measurement.
+     - medium
+     - LOOP_GAINS, ACQ_COUNT and TOLERANCE are sampled at the microphone
+       transfer like the other settings, so a write completing in or after
+       that cycle applies from the next pass.
+     - open, needs these writes swept across a pass that measures
+   * - B8
+     - The gears also apply while LOCKED. With ACQ_COUNT 16 the link locks
+       at m = 16, and a later write of ACQ_COUNT 255 gives bounds of 31, 63
+       and 127, so measurements 17 to 31 of the locked loop run at (3, 11),
+       32 to 63 at (4, 13) and 64 to 127 at (5, 15). The register table
+       calls KP and KI the tracking gains and ACQ_COUNT a count before
+       LOCKED, so a design that tracks at (KP, KI) differs in EPSILON from
+       the next measurement on.
+     - medium
+     - While LOCKED every fed measurement uses gear 3. At (3, 11) the
+       noise alone moves epsilon by about 200 ppm RMS per measurement.
+     - open, needs an ACQ_COUNT write while LOCKED with m below 128
+   * - B9
+     - The lock target counts from the first packet without saying which.
+       The left enables the link at frame 0 and the right at frame 100. At
+       4 ms the left accepts its first packet near frame 103, snaps a frame
+       later and locks near frame 264 at the reset ACQ_COUNT, which is about
+       161 frames after the first packet it accepted but 263 after its own
+       first packet.
+     - low
+     - The definition of the target names the first packet that the
+       instance accepts. The figure is unchanged.
+     - open, wording
+   * - B10
+     - Two sentences on the gears are false for legal values. With KP_ACQ 6
+       and KP 5, gear 1 takes kp 5, wider than gear 0, although the gains
+       are said to narrow. With ACQ_COUNT 160, m = 30 and a run of 16, a
+       write of ACQ_COUNT 20 makes m = 31 gear 3 and locks at once, after
+       one measurement at the tracking gains instead of ACQ_COUNT / 2.
+     - low
+     - The gains step toward (KP, KI) and narrow only when KP_ACQ <= KP and
+       KI_ACQ <= KI. The half at the tracking gains holds for an ACQ_COUNT
+       unchanged since the snap.
+     - open, wording
 
 The review also found that a pass needs two products per adaptive tap, so
 the lane has two multipliers as in Lintel-AFC (about 110 cycles against
