@@ -493,6 +493,9 @@ Meeting requests
        cycle, the tick follows
    * - a register write completing in the cycle of a microphone transfer
      - the tick uses the old value, the new one applies from the next tick
+   * - a write of LOOP_GAINS, ACQ_COUNT or TOLERANCE while a pass runs
+     - a measurement of that pass takes the old or the new value, and it
+       takes its gear and its lock check from the same value of ACQ_COUNT
    * - a packet whose last word arrives in the cycle of a microphone
        transfer, or later
      - it is processed in the pass of the next tick

@@ -207,7 +207,9 @@ signed.
 
 The gear g of a measurement is the number of the bounds ACQ_COUNT >> 3,
 ACQ_COUNT >> 2 and ACQ_COUNT >> 1 that m exceeds, with m already
-incremented for that measurement. The gains narrow from gear to gear:
+incremented for that measurement. The gains step from (KP_ACQ, KI_ACQ)
+toward (KP, KI), and they narrow from gear to gear when KP_ACQ <= KP and
+KI_ACQ <= KI:
 
 .. list-table::
    :header-rows: 1
@@ -240,8 +242,9 @@ The gears exist for epsilon. The measurement noise with a jitter of +-1 tick
 each way is about 0.41 tick RMS, and the wide acquisition gains that pull
 theta and epsilon in quickly leave epsilon hundreds of ppm off. Stepping
 the bandwidth down in halves lets each gear start from the estimate of the
-one before. The last ACQ_COUNT / 2 measurements before LOCKED run at the
-tracking gains, so epsilon has settled by the time LOCKED is declared.
+one before. While ACQ_COUNT is unchanged since the snap, the last
+ACQ_COUNT / 2 measurements before LOCKED run at the tracking gains, so
+epsilon has settled by the time LOCKED is declared.
 With ACQ_COUNT below 8 gear 0 is never used, and with ACQ_COUNT below 2
 every measurement uses KP and KI.
 
@@ -650,7 +653,8 @@ Targets
    * - synchronization
      - with a rate offset up to +-250 ppm, a one-way latency of 0.5 to 4 ms
        and a per-packet jitter uniform within +-1 tick: LOCKED within 256
-       frames of the first packet, then an alignment error of at most 0.1
+       frames of the first packet that the instance accepts, then an
+       alignment error of at most 0.1
        tick RMS over the first 100 frames after LOCKED and over any longer
        span that starts at LOCKED, and at most 0.5 tick peak
    * - agreement

@@ -395,7 +395,9 @@ design work, by a reviewer who had not written it and who read only the
 requirements and the plan. The reviewer worked startup, streaming, proposals,
 losses, resets and wraps through the plan, and recomputed its budgets with
 short simulations of the synchronization loop and of the two-ear scene. The
-plan was fixed as below before the RTL was written.
+plan was fixed as below before the RTL was written. B6 to B10 come from a
+later reading of the specification's four-gear acquisition by a reviewer who
+read only the specification and the interface notes.
 
 .. list-table::
    :header-rows: 1
@@ -495,10 +497,13 @@ plan was fixed as below before the RTL was written.
        and the lock check see different values (160 and then 40 at m = 40
        with a run of 16), LOCKED is declared on a gear 1 measurement.
      - medium
-     - LOOP_GAINS, ACQ_COUNT and TOLERANCE are sampled at the microphone
-       transfer like the other settings, so a write completing in or after
-       that cycle applies from the next pass.
-     - open, needs these writes swept across a pass that measures
+     - The interface notes state the outcome as free between the old and
+       the new value, with the gear and the lock check of one measurement
+       taken from one value of ACQ_COUNT, which the design does. Sampling
+       at the microphone transfer, as proposed, was not adopted.
+     - the sync loop checker (``a_lock_condition``,
+       ``a_lock_in_tracking``) in every BF simulation; no test writes these
+       registers during a pass
    * - B8
      - The gears also apply while LOCKED. With ACQ_COUNT 16 the link locks
        at m = 16, and a later write of ACQ_COUNT 255 gives bounds of 31, 63
@@ -508,8 +513,10 @@ plan was fixed as below before the RTL was written.
        LOCKED, so a design that tracks at (KP, KI) differs in EPSILON from
        the next measurement on.
      - medium
-     - While LOCKED every fed measurement uses gear 3. At (3, 11) the
-       noise alone moves epsilon by about 200 ppm RMS per measurement.
+     - Proposed: while LOCKED every fed measurement uses gear 3. At (3, 11)
+       the noise alone moves epsilon by about 200 ppm RMS per measurement.
+       Not made. The gains followed m against ACQ_COUNT while LOCKED under
+       the rule before the gears as well.
      - open, needs an ACQ_COUNT write while LOCKED with m below 128
    * - B9
      - The lock target counts from the first packet without saying which.
@@ -519,9 +526,10 @@ plan was fixed as below before the RTL was written.
        161 frames after the first packet it accepted but 263 after its own
        first packet.
      - low
-     - The definition of the target names the first packet that the
-       instance accepts. The figure is unchanged.
-     - open, wording
+     - The target names the first packet that the instance accepts. The
+       figure is unchanged.
+     - wording; ``make bf-accuracy`` and ``test_bf_pair.sync_after_lock``
+       count from each ear's own first packet
    * - B10
      - Two sentences on the gears are false for legal values. With KP_ACQ 6
        and KP 5, gear 1 takes kp 5, wider than gear 0, although the gains
@@ -529,10 +537,10 @@ plan was fixed as below before the RTL was written.
        write of ACQ_COUNT 20 makes m = 31 gear 3 and locks at once, after
        one measurement at the tracking gains instead of ACQ_COUNT / 2.
      - low
-     - The gains step toward (KP, KI) and narrow only when KP_ACQ <= KP and
-       KI_ACQ <= KI. The half at the tracking gains holds for an ACQ_COUNT
-       unchanged since the snap.
-     - open, wording
+     - The specification says the gains step toward (KP, KI) and narrow
+       when KP_ACQ <= KP and KI_ACQ <= KI, and that the half at the
+       tracking gains holds while ACQ_COUNT is unchanged since the snap.
+     - wording
 
 The review also found that a pass needs two products per adaptive tap, so
 the lane has two multipliers as in Lintel-AFC (about 110 cycles against
