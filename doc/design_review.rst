@@ -396,8 +396,8 @@ requirements and the plan. The reviewer worked startup, streaming, proposals,
 losses, resets and wraps through the plan, and recomputed its budgets with
 short simulations of the synchronization loop and of the two-ear scene. The
 plan was fixed as below before the RTL was written. B6 to B10 come from a
-later reading of the specification's four-gear acquisition by a reviewer who
-read only the specification and the interface notes.
+later reading of the four-gear acquisition that worked cases through the
+specification and the interface notes alone.
 
 .. list-table::
    :header-rows: 1
