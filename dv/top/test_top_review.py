@@ -3,7 +3,7 @@ import copy
 import random
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import Event, ReadOnly, RisingEdge
 
 import stimulus
 from flush_order import FlushOrder
@@ -31,6 +31,14 @@ STREAM_SEED = 0x5EA1
 STREAM_FRAMES = 18
 STREAM_HOLD = (100, 20_000)  # mask output holds in cycles, some longer than a frame
 STREAM_HOLD_GAP = (12_000, 30_000)  # longer than a frame, so that two holds never run into one
+MIXED_SEED = 0x5EB2
+MIXED_FRAMES = 20
+MIXED_NEAR = (2, 6)  # cycles from a first beat to the access phase
+MIXED_FAR = (7, 40)
+MIXED_PORT_GAP = (2, 6)  # idle cycles at the port before a frame that must wait there
+RESET_SEED = 0x5EB3
+RESET_DROPPED = 2  # extra beats sent before the reset, of the five the frame has
+RESET_GAP = 5  # sequence gap of the second frame after the reset
 
 
 # HELPERS
@@ -636,11 +644,13 @@ async def flush_while_first_beat_held(dut):
     env.check()
 
 
-async def hold_masks(env, rng):
+async def hold_masks(env, rng, holds=None):
     while True:
         await env.cycles(rng.randint(*STREAM_HOLD_GAP))
         cycles = rng.randint(*STREAM_HOLD)
         env.sink.hold(cycles)
+        if holds is not None:
+            holds.append(cycles)
         await env.cycles(cycles)
 
 
@@ -696,3 +706,237 @@ async def flush_after_every_first_beat(dut):
     assert merged, "no frame took several writes"
     assert 0 < len(flushed) < STREAM_FRAMES, f"flushed stream frames: {flushed}"
     env.check()
+
+
+# HOST FLUSH ACROSS MALFORMED FRAMES AND RESET
+SHAPES = ("early", "cut", "no_last", "late")
+SEQ_EVENTS = ["EvSeqGap", "EvSeqFlush", "EvSeqBack", "EvFrameBad"]
+
+
+def draw_shape(rng, shape):
+    if shape in ("early", "cut"):
+        return {"count": rng.randint(1, 3)}
+    if shape == "late":
+        return {"extra": rng.randint(1, 5)}
+    return {}
+
+
+class Planned:
+    def __init__(self, seq, features, shape, shape_args, modes):
+        self.seq = seq
+        self.features = features
+        self.shape = shape
+        self.shape_args = shape_args
+        self.modes = modes
+        self.frame = None
+        self.sent = Event()
+
+
+def plan_stream(rng, frames, seq):
+    """Shapes with every malformed kind twice, and the FLUSH writes aimed at each frame.
+
+    before and same aim the access phase one cycle ahead of the first beat and at its cycle, from the
+    beats of a good previous frame that streams unstalled. near and far follow the frame's own first
+    beat, drop follows the fourth beat of a frame without TLAST there, and port sends the frame only
+    once the source is idle and writes while its first beat waits at the port."""
+    shapes = ["good"] * (MIXED_FRAMES - 2 * len(SHAPES)) + [shape for shape in SHAPES for _ in range(2)]
+    rng.shuffle(shapes)
+    plan = []
+    for index, shape in enumerate(shapes):
+        previous = plan[-1] if plan else None
+        choices = ["none", "near", "far", "far", "port"]
+        if previous is not None and previous.shape == "good" and "port" not in previous.modes:
+            choices += ["before", "before", "same"]
+        modes = [rng.choice(choices)]
+        if shape == "late":
+            modes.append("drop")
+        elif shape != "good":
+            modes.append(rng.choice(("near", "far", "drop") if shape == "no_last" else ("near", "far")))
+        elif rng.random() < 0.25:
+            modes.append("near")
+        if "port" in modes and shape == "cut":
+            modes.remove("port")
+        shape_args = draw_shape(rng, shape)
+        if shape == "late":
+            # enough extra beats that dropping outlasts the write even when nothing stalls
+            shape_args["extra"] = max(shape_args["extra"], 3)
+        plan.append(Planned(seq + index, next(frames), shape, shape_args, modes))
+    return plan
+
+
+async def send_planned(env, order, plan, rng, writer):
+    for item in plan:
+        if "port" in item.modes:
+            await env.source.idle.wait()
+            await env.cycles(rng.randint(*MIXED_PORT_GAP))
+        item.frame = order.send(item.seq, item.features, item.shape, **item.shape_args)
+        item.sent.set()
+    # a trailing frame takes every write aimed after the last first beat
+    await writer
+    return order.send(plan[-1].seq + 1, plan[-1].features)
+
+
+async def write_planned(env, plan, rng):
+    for index, item in enumerate(plan):
+        modes = list(item.modes)
+        await item.sent.wait()
+        if "before" in modes or "same" in modes:
+            beat = 1 if "before" in modes else 2
+            await plan[index - 1].frame.beat_seen[beat].wait()
+            await flush_write(env, 1)
+        if "port" in modes:
+            await flush_write(env, rng.randint(2, MIXED_FAR[1]))
+            if rng.random() < 0.5:
+                await flush_write(env, rng.randint(1, MIXED_FAR[1]))
+        frame = item.frame
+        for mode in modes:
+            if mode in ("near", "far"):
+                await frame.started.wait()
+                low, high = MIXED_NEAR if mode == "near" else MIXED_FAR
+                await flush_write(env, rng.randint(low, high) - 1)
+            elif mode == "drop":
+                await frame.beat_seen[3].wait()
+                await flush_write(env, 1)
+
+
+def situations(order):
+    """Counts of the placements each stream aims at, from the monitor's view of the ports."""
+    writes = order.writes
+    taken = [write for write in writes if write.frame is not None]
+    position = {id(frame): index for index, frame in enumerate(order.frames)}
+    counts = collections.Counter()
+    counts["one cycle before a first beat"] = sum(1 for write in taken if write.lead() == 1)
+    counts["in the cycle of a first beat"] = sum(1 for write in writes if write.offset() == 0)
+    counts["first beat held in the stage, 1 to 6 cycles before"] = sum(
+        1 for write in writes if write.held() and 1 <= write.offset() <= 6)
+    counts["first beat held in the stage, 7 to 40 cycles before"] = sum(
+        1 for write in writes if write.held() and 7 <= write.offset() <= 40)
+    counts["first beat waiting at the port with TREADY low"] = sum(1 for write in writes if write.presented)
+    counts["extra beats being dropped"] = sum(1 for write in writes if write.dropping is not None)
+    counts["frame taking several writes"] = sum(1 for frame in order.frames if len(frame.writes) > 1)
+    for shape in SHAPES:
+        counts[f"taken by the frame after a frame ending {shape}"] = sum(
+            1 for write in taken
+            if write.latest is not None and write.latest.shape == shape
+            and position[id(write.frame)] == position[id(write.latest)] + 1)
+    return counts
+
+
+def log_writes(env, order):
+    env.log.info("FLUSH access phases: %s", "; ".join(
+        f"{write.cycle} offset {write.offset()} lead {write.lead()} latest "
+        f"{write.latest.seq if write.latest else None} ({write.latest.shape if write.latest else None}, "
+        f"{write.beats} beats) held {write.held()} port {write.presented} dropping {write.dropping is not None} "
+        f"taken by {write.frame.seq if write.frame else None}"
+        for write in order.writes))
+
+
+def require(counts):
+    missing = [name for name in counts if not counts[name]]
+    assert not missing, f"the stimulus missed: {missing}"
+
+
+@cocotb.test()
+async def flush_across_malformed_frames(dut):
+    """A stream that mixes every malformed frame shape with good frames, holds first beats in the
+    input stage and at the port, and writes FLUSH from one cycle before to 40 cycles after first beats,
+    with the mask output held at times. The monitor gives each write to a frame from the port cycles,
+    and every mask is checked bit-exactly against the model."""
+    rng = random.Random(MIXED_SEED)
+    image = stimulus.weights_image("a")
+    frames = iter(stimulus.features("tones_b"))
+    bound = LOAD_CYCLES + (MIXED_FRAMES + 6) * FRAME_CYCLES + MIXED_FRAMES * STREAM_HOLD[1]
+    env = await start_env(dut, bound_cycles=bound)
+    await env.load(image, expect_ok=True)
+    order = FlushOrder(env)
+    seq = 0x3B20
+    for _ in range(3):
+        order.send(seq, next(frames))
+        seq += 1
+    await env.wait_frame_quiet()
+
+    plan = plan_stream(rng, frames, seq)
+    env.log.info("plan: %s", ", ".join(f"{item.seq} {item.shape} {'/'.join(item.modes)}" for item in plan))
+    holds = []
+    holding = cocotb.start_soon(hold_masks(env, random.Random(MIXED_SEED + 1), holds))
+    writer = cocotb.start_soon(write_planned(env, plan, random.Random(MIXED_SEED + 2)))
+    await send_planned(env, order, plan, random.Random(MIXED_SEED + 3), writer)
+    await env.wait_frame_quiet()
+    holding.cancel()
+    log_writes(env, order)
+    order.check()
+    await expect_counters(env, SEQ_EVENTS)
+    env.check()
+
+    counts = situations(order)
+    counts["mask output hold"] = len(holds)
+    env.log.info("situations: %s", dict(counts))
+    require(counts)
+
+
+@cocotb.test()
+async def flush_across_reset(dut):
+    """Frames that took a FLUSH are lost to a reset asserted while extra beats of a frame are being
+    dropped. The first frame after the reset carries the dropped frame's number and must start a
+    frame, a FLUSH placed after its first beat goes to a later frame and hides that frame's sequence
+    gap, and after a reload a flushed frame attends an empty cache. No FLUSH is pending at the reset,
+    because the interface does not state what a reset does to one."""
+    rng = random.Random(RESET_SEED)
+    image = stimulus.weights_image("b")
+    frames = iter(stimulus.features("tones_a"))
+    env = await start_env(dut, bound_cycles=3 * LOAD_CYCLES + 18 * FRAME_CYCLES)
+    await env.load(image, expect_ok=True)
+    order = FlushOrder(env)
+    seq = 0x4C40
+    for _ in range(3):
+        order.send(seq, next(frames))
+        seq += 1
+    await env.wait_frame_quiet()
+
+    # back up four frames, flush two of them, and leave a fifth dropping its extra beats
+    stream = [order.send(seq + k, next(frames)) for k in range(4)]
+    seq += 4
+    await stream[1].started.wait()
+    await flush_write(env, rng.randint(*MIXED_NEAR) - 1)
+    await stream[2].started.wait()
+    await flush_write(env, rng.randint(*MIXED_FAR) - 1)
+    dropping = order.send(seq, next(frames), "late", extra=5, beats=4 + RESET_DROPPED)
+    await env.source.idle.wait()
+    await env.cycles(4)
+    assert order.dropping is dropping and not order.pending, "no frame was dropping beats before the reset"
+    await env.reset_block()
+    masked = {mask.seq for mask, _ in env.board.history}
+    lost = [frame.seq for frame in order.frames if frame.flush and frame.seq not in masked]
+
+    # the dropped frame's number again, then a gap that only a flush hides from the sequence check
+    after = [order.send(dropping.seq + k * (1 + RESET_GAP), next(frames)) for k in range(3)]
+    await after[0].started.wait()
+    await flush_write(env, rng.randint(*MIXED_NEAR) - 1)
+    await env.wait_frame_quiet()
+    masks = env.board.history[-len(after):]
+    assert all(mask.fallback for mask, _ in masks), "a frame ran the network before a load"
+    await expect_counters(env, SEQ_EVENTS)
+
+    # a reload, then a flush on a backed-up stream
+    await env.load(image, expect_ok=True)
+    seq = after[-1].seq + 1
+    reloaded = [order.send(seq + k, next(frames)) for k in range(5)]
+    await reloaded[2].started.wait()
+    await flush_write(env, rng.randint(*MIXED_FAR) - 1)
+    await env.wait_frame_quiet()
+    log_writes(env, order)
+    order.check()
+    await expect_counters(env, SEQ_EVENTS)
+    env.check()
+
+    predictions = {mask.seq: prediction for mask, prediction in env.board.history}
+    flushed = [frame for frame in reloaded if frame.flush]
+    counts = collections.Counter()
+    counts["flushed frame lost to the reset"] = len(lost)
+    counts["first frame after the reset with the dropped number"] = int(
+        after[0].seq == dropping.seq and after[0].first_cycle > order.resets[-1])
+    counts["flush taken after the reset"] = sum(1 for frame in after[1:] if frame.flush)
+    counts["flushed frame after the reload"] = len(flushed)
+    env.log.info("situations: %s", dict(counts))
+    require(counts)
+    assert all(empty_window(predictions[frame.seq]) for frame in flushed), "model window of a flushed frame"
