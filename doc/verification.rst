@@ -94,9 +94,13 @@ Test plan
      - a scrubber error meeting a load start, a host flush on a frame aborted
        before its begin, the deadline swept over a whole frame, and a second
        host flush written while a first beat waits in the input stage, once
-       directed and after most first beats of a backed-up random stream. A
-       port monitor gives each frame its flush from the cycles of the CTRL
-       write and of the first beats
+       directed and after most first beats of a backed-up random stream.
+       A stream with every malformed frame shape and mask output holds writes
+       FLUSH from one cycle before to 40 cycles after first beats held in the
+       stage or at the port, and another places FLUSH writes around a reset
+       asserted while extra beats are dropped. A port monitor gives each frame
+       its flush from the cycles of the CTRL write and of the beats that start
+       frames
      - ``make test-top-test_top_review``,
        ``make test-top-test_top_review_deadline``
    * - cover points
