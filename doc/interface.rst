@@ -771,7 +771,9 @@ it rises.
    * - feature stream
      - TREADY is low. Buffered and partial frames are lost.
      - TREADY is high from the first cycle. The first frame sets the
-       expected sequence number with no gap event.
+       expected sequence number with no gap event. A host flush written
+       before reset and not yet taken by a frame is dropped, and the cache
+       is empty.
    * - mask stream
      - TVALID is low. A mask in progress is lost.
      - No mask leaves before a frame has been taken in. The engine is in
