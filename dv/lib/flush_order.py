@@ -72,9 +72,9 @@ class FlushOrder:
     being dropped. Frames must be sent through send(). The monitor samples from the cycle it is made in,
     so it must be made before the first frame is sent.
 
-    A reset loses the open frame, the frames not yet started and the dropping state. The interface
-    does not say whether a FLUSH written before a reset and not yet taken by a frame survives it, so
-    such writes are marked at_reset and check() fails on them."""
+    A reset loses the open frame, the frames not yet started and the dropping state. A FLUSH written
+    before a reset and not yet taken by a frame is dropped by the reset, which this monitor does not
+    model, so such writes are marked at_reset and check() fails on them."""
 
     def __init__(self, env):
         self.env = env
@@ -124,7 +124,7 @@ class FlushOrder:
         assert not self.waiting, f"{len(self.waiting)} frames sent but never started"
         assert not self.pending, f"FLUSH writes in cycles {self.pending} were taken by no frame"
         at_reset = [write.cycle for write in self.writes if write.at_reset]
-        assert not at_reset, f"FLUSH writes in cycles {at_reset} were pending at a reset, which is not defined"
+        assert not at_reset, f"FLUSH writes in cycles {at_reset} were pending at a reset, which the monitor does not model"
 
     def starts_frame(self, user):
         """A beat with this TUSER, transferred now, would be the first beat of a frame."""

@@ -880,7 +880,7 @@ async def flush_across_reset(dut):
     dropped. The first frame after the reset carries the dropped frame's number and must start a
     frame, a FLUSH placed after its first beat goes to a later frame and hides that frame's sequence
     gap, and after a reload a flushed frame attends an empty cache. No FLUSH is pending at the reset,
-    because the interface does not state what a reset does to one."""
+    because the monitor does not model the reset dropping one."""
     rng = random.Random(RESET_SEED)
     image = stimulus.weights_image("b")
     frames = iter(stimulus.features("tones_a"))
