@@ -1216,13 +1216,14 @@ its 30 mutant rows, model tests and accuracy run most of the rest of about
 more than the 80 min 19 s above, an estimate from these CPU seconds and not a
 measured run.
 
-On every core of the machine, ``.ci/run`` on a clean clone of adba15f with an
-empty HOME passed in 1,057 s (17 min 37 s) with 5,897 CPU-seconds: ``make
-test`` 3,951, ``make coverage`` 972, ``make mutants`` 767 (every proof
-reused), ``make formal`` 197, lint 7.1 and elaboration 0.5. The machine was
-idle but for its last seven minutes, which it shared with a ``make -j4
-regress-attn regress-afc`` (passed). ``test_bf_pair`` (452 CPU-seconds)
-started late in the run and was the last target to end.
+On every core of the machine, ``.ci/run`` on a clean clone of 17cb4f4 with an
+empty HOME passed in 894 s (14 min 54 s) with 4,747 CPU-seconds on an
+otherwise idle machine: ``make test`` 3,275, ``make coverage`` 764, ``make
+mutants`` 567 (every proof reused), ``make formal`` 138, lint 3.5 and
+elaboration 0.3. ``test_bf_pair`` (425 CPU-seconds) started late in the run
+and was the last target to end. An earlier run on adba15f took 1,057 s with
+5,897 CPU-seconds while a ``make -j4 regress-attn regress-afc`` (passed)
+shared its last seven minutes.
 
 .. list-table:: Two-core ``.ci/run``, per make target
    :header-rows: 1
