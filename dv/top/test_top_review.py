@@ -562,6 +562,18 @@ async def weight_ue_reported_once(dut):
 
 
 # HOST FLUSH WHILE A FIRST BEAT WAITS IN THE INPUT STAGE
+async def flush_order_start(env, image, frames, seq, count=3):
+    """Load the weights, start the flush monitor, and run `count` frames from `seq` to a quiet engine.
+    Returns the monitor and the next sequence number."""
+    await env.load(image, expect_ok=True)
+    order = FlushOrder(env)
+    for _ in range(count):
+        order.send(seq, next(frames))
+        seq += 1
+    await env.wait_frame_quiet()
+    return order, seq
+
+
 async def flush_write(env, setup_edges):
     """A CTRL write of FLUSH alone whose setup phase starts `setup_edges` rising edges from now."""
     for _ in range(setup_edges):
@@ -598,13 +610,7 @@ async def flush_while_first_beat_held(dut):
     image = stimulus.weights_image("b")
     frames = iter(stimulus.features("tones_b"))
     env = await start_env(dut, bound_cycles=LOAD_CYCLES + 12 * FRAME_CYCLES)
-    await env.load(image, expect_ok=True)
-    order = FlushOrder(env)
-    seq = STAGE_SEQ
-    for _ in range(4):
-        order.send(seq, next(frames))
-        seq += 1
-    await env.wait_frame_quiet()
+    order, seq = await flush_order_start(env, image, frames, STAGE_SEQ, count=4)
 
     # the first frame runs, the next two fill the buffers and the fourth waits in the stage
     before = copy.deepcopy(env.board.engine)
@@ -664,13 +670,7 @@ async def flush_after_every_first_beat(dut):
     frames = iter(stimulus.features("tones_a"))
     holds = STREAM_FRAMES * STREAM_HOLD[1]
     env = await start_env(dut, bound_cycles=LOAD_CYCLES + (STREAM_FRAMES + 5) * FRAME_CYCLES + holds)
-    await env.load(image, expect_ok=True)
-    order = FlushOrder(env)
-    seq = 0x2A10
-    for _ in range(3):
-        order.send(seq, next(frames))
-        seq += 1
-    await env.wait_frame_quiet()
+    order, seq = await flush_order_start(env, image, frames, 0x2A10)
 
     stream = [order.send(seq + k, next(frames)) for k in range(STREAM_FRAMES)]
     holding = cocotb.start_soon(hold_masks(env, random.Random(STREAM_SEED + 1)))
@@ -847,13 +847,7 @@ async def flush_across_malformed_frames(dut):
     frames = iter(stimulus.features("tones_b"))
     bound = LOAD_CYCLES + (MIXED_FRAMES + 6) * FRAME_CYCLES + MIXED_FRAMES * STREAM_HOLD[1]
     env = await start_env(dut, bound_cycles=bound)
-    await env.load(image, expect_ok=True)
-    order = FlushOrder(env)
-    seq = 0x3B20
-    for _ in range(3):
-        order.send(seq, next(frames))
-        seq += 1
-    await env.wait_frame_quiet()
+    order, seq = await flush_order_start(env, image, frames, 0x3B20)
 
     plan = plan_stream(rng, frames, seq)
     env.log.info("plan: %s", ", ".join(f"{item.seq} {item.shape} {'/'.join(item.modes)}" for item in plan))
@@ -885,13 +879,7 @@ async def flush_across_reset(dut):
     image = stimulus.weights_image("b")
     frames = iter(stimulus.features("tones_a"))
     env = await start_env(dut, bound_cycles=3 * LOAD_CYCLES + 18 * FRAME_CYCLES)
-    await env.load(image, expect_ok=True)
-    order = FlushOrder(env)
-    seq = 0x4C40
-    for _ in range(3):
-        order.send(seq, next(frames))
-        seq += 1
-    await env.wait_frame_quiet()
+    order, seq = await flush_order_start(env, image, frames, 0x4C40)
 
     # back up four frames, flush two of them, and leave a fifth dropping its extra beats
     stream = [order.send(seq + k, next(frames)) for k in range(4)]
