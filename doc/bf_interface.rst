@@ -466,9 +466,10 @@ Reset
 -----
 
 While ``rst_ni`` is low, and during the 256-cycle clear walk that follows,
-every TREADY and PREADY is low, no TVALID is raised and irq_o is low. TVALID
-of ``m_axis_link_tx`` is low from the first clock edge in reset, and TVALID of
-``m_axis_out`` while ``rst_ni`` is low. The walk clears the delay store. After the walk every register holds its reset
+every TREADY and PREADY is low, no TVALID is raised, and irq_o is low once a
+clock edge has passed in reset. TVALID of ``m_axis_link_tx`` is low from the
+first clock edge in reset, and TVALID of ``m_axis_out`` while ``rst_ni`` is
+low. The walk clears the delay store. After the walk every register holds its reset
 value, the histories, the jitter buffer, the coefficients, the loop and both
 timestamp tables are clear, the side is fresh and the link is OFF. A
 transfer offered in the first cycle after the walk is accepted, unless a

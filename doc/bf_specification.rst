@@ -243,8 +243,9 @@ each way is about 0.41 tick RMS, and the wide acquisition gains that pull
 theta and epsilon in quickly leave epsilon hundreds of ppm off. Stepping
 the bandwidth down in halves lets each gear start from the estimate of the
 one before. While ACQ_COUNT is unchanged since the snap, the last
-ACQ_COUNT / 2 measurements before LOCKED run at the tracking gains, so
-epsilon has settled by the time LOCKED is declared.
+ACQ_COUNT / 2 measurements before LOCKED run at the tracking gains, so at
+the reset ACQ_COUNT epsilon has settled by the time LOCKED is declared. With
+a small ACQ_COUNT LOCKED can come first.
 With ACQ_COUNT below 8 gear 0 is never used, and with ACQ_COUNT below 2
 every measurement uses KP and KI.
 
