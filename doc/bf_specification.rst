@@ -173,6 +173,14 @@ the 32-bit timestamp and a valid bit.
 - Both tables are cleared by reset, while LINK_EN is clear, and on entering
   LOST.
 
+The echo fields of a header name the packet that was the newest accepted one
+before the newest was accepted, with its RX time. The newest packet is not
+echoed, because whether it arrived before the pass that builds the header
+depends on its own jitter. An echo of the newest would then favour early
+arrivals whenever packets reach the peer near that pass, and b would be
+biased short for hundreds of frames. The packet before the newest is chosen
+by the arrival of a later packet, so its own transit time is not selected.
+
 From an accepted packet P that is newer than every packet accepted before
 it, with PREV_VALID and ECHO_VALID set, the receiver looks up its RX table at
 PREV_SEQ and its TX table at ECHO_SEQ. When both entries are valid and match
@@ -562,14 +570,16 @@ TX packets
   the packet in progress.
 - A packet queued while another waits replaces it, and TX_REPLACED counts.
 - The header takes the state that the pass which queued the packet left:
-  the sender's side, FRESH, link state, D, the newest accepted packet
-  (ECHO_SEQ, ECHO_RX_TIME, ECHO_VALID), and the active and pending settings.
+  the sender's side, FRESH, link state, D, the echo of the packet that was
+  newest before the newest accepted one (ECHO_SEQ, ECHO_RX_TIME,
+  ECHO_VALID), and the active and pending settings.
   Only PREV_SEQ, PREV_TX_TIME and PREV_VALID are filled when the packet is
   offered, from the last packet whose first word left before that cycle.
   A pass may run while a packet is offered, so this keeps every header
   field independent of the cycles inside a pass.
-- PREV_VALID and ECHO_VALID are clear after reset, LINK_EN rise and LOST,
-  until a packet has been sent or accepted.
+- PREV_VALID is clear after reset, LINK_EN rise and LOST until a packet
+  has been sent, and ECHO_VALID until two packets have been accepted that
+  were each newer than every packet accepted before them.
 
 Errors
 ------

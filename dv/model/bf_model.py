@@ -116,7 +116,8 @@ class BfModel:
         self.tx_table = [None] * 8
         self.rx_table = [None] * 8
         self.last_seq = None
-        self.echo = None  # (seq, rx time) of the newest accepted packet
+        self.newest = None  # (seq, rx time) of the newest accepted packet
+        self.echo = None  # (seq, rx time) of the packet that was newest before it
         self.prev = None  # (seq, tx time) of the last packet whose first word left
         self.suspect = False  # a restart candidate was dropped
         self.nonfresh_seen = False
@@ -194,6 +195,7 @@ class BfModel:
         self.suspect = False
         self.nonfresh_seen = False
         self.prev = None
+        self.newest = None
         self.echo = None
         self.outlier_run = 0
 
@@ -507,7 +509,8 @@ class BfModel:
             entry = self.rx_table[seq & 7]
             if entry is None or entry[0] != seq:
                 self.rx_table[seq & 7] = (seq, rx_time)
-            self.echo = (seq, rx_time)
+            self.echo = self.newest
+            self.newest = (seq, rx_time)
 
             # agreement
             self._agree_packet(hdr, confirms)

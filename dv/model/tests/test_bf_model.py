@@ -809,7 +809,7 @@ def test_scripted_peer_snap_takes_theta_meas():
     rx_time = (40 << 8) | ((500 * SCRIPT_RECIP) >> 16)
     _scripted(model, 30, 41)
     assert model.counters["RX_PACKETS"] == 1 and not model.snapped
-    assert model.echo == (7, rx_time)
+    assert model.newest == (7, rx_time) and model.echo is None
 
     prev_tx_time, echo_rx_time = 0x00001234, 0x00002345
     model.rx_packet(70250, 70274, _peer_packet(8, prev=(7, prev_tx_time), echo=(0, echo_rx_time)))
@@ -822,12 +822,13 @@ def test_scripted_peer_snap_takes_theta_meas():
     assert model.read(regs.LATENCY) == ((a + b) >> 1) & rules.MASK32
     assert model.counters["RX_LOST_FRAMES"] == 0
 
-    # the next packet offered echoes packet 8 and names packet 0 as its previous one
+    # the next packet offered echoes packet 7, the newest before packet 8, and names packet 0 as its
+    # previous one
     _scripted(model, 24, 72)
     words = model.tx_offer(95 * SCRIPT_PERIOD + 1)
     hdr = rules.parse_header(words)
-    assert hdr["seq"] == 2 and hdr["echo_valid"] and hdr["echo_seq"] == 8
-    assert hdr["echo_rx_time"] == (70 << 8) | ((250 * SCRIPT_RECIP) >> 16)
+    assert hdr["seq"] == 2 and hdr["echo_valid"] and hdr["echo_seq"] == 7
+    assert hdr["echo_rx_time"] == rx_time
     assert hdr["prev_valid"] and hdr["prev_seq"] == 0 and hdr["prev_tx_time"] == tx_time
     # packet 1 was never offered, so packet 2 replaced it
     assert model.counters["TX_REPLACED"] == 1 and model.waiting is None and not model.queued
