@@ -8,7 +8,7 @@ interface lntl_bf_stamp_if;
   logic prev_valid;  // sync, level: the last packet whose first word left
   seq_t prev_seq;
   time_t prev_tx_time;
-  logic echo_valid;  // sync, level: the newest accepted packet
+  logic echo_valid;  // sync, level: the packet that was newest before the newest accepted one
   seq_t echo_seq;
   time_t echo_rx_time;
 

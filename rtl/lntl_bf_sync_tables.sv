@@ -121,20 +121,30 @@ module lntl_bf_sync_tables
   end
 
   // ECHO FIELDS
+  // The newest accepted packet waits here and becomes the echo at the next record.
+  logic  newest_valid_q;
+  seq_t  newest_seq_q;
+  time_t newest_time_q;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      echo_valid_o <= 1'b0;
+      newest_valid_q <= 1'b0;
+      echo_valid_o   <= 1'b0;
     end else if (record_i) begin
-      echo_valid_o <= 1'b1;
+      newest_valid_q <= 1'b1;
+      echo_valid_o   <= newest_valid_q && !clear_i;
     end else if (clear_i) begin
-      echo_valid_o <= 1'b0;
+      newest_valid_q <= 1'b0;
+      echo_valid_o   <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (record_i) begin
-      echo_seq_o <= record_seq_i;
-      echo_rx_time_o <= record_time_i;
+      newest_seq_q <= record_seq_i;
+      newest_time_q <= record_time_i;
+      echo_seq_o <= newest_seq_q;
+      echo_rx_time_o <= newest_time_q;
     end
   end
 
