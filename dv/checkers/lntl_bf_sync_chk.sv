@@ -26,8 +26,16 @@ module lntl_bf_sync_chk
     input logic meas_lost,
 
     // HEADER FIELDS
-    input logic prev_valid,
-    input logic echo_valid,
+    input logic  prev_valid,
+    input logic  echo_valid,
+    input seq_t  echo_seq,
+    input time_t echo_rx_time,
+
+    // RX RECORD
+    input logic  record,
+    input logic  record_clear,
+    input seq_t  record_seq,
+    input time_t record_time,
 
     // JITTER BUFFER
     input logic  advance,
@@ -249,6 +257,40 @@ module lntl_bf_sync_chk
       past_valid_q && state_q == LinkOff && link_state == LinkOff |-> !prev_valid && !echo_valid)
   else $error("PREV_VALID or ECHO_VALID set while the link is off");
 
+  // ECHO
+  // A record in the cycle of a clear becomes the newest, with no echo.
+  logic  newest_valid_q;
+  seq_t  newest_seq_q;
+  time_t newest_time_q;
+  logic  echo_valid_q;
+  seq_t  echo_seq_q;
+  time_t echo_time_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      newest_valid_q <= 1'b0;
+      echo_valid_q   <= 1'b0;
+    end else if (record) begin
+      newest_valid_q <= 1'b1;
+      echo_valid_q   <= newest_valid_q && !record_clear;
+    end else if (record_clear) begin
+      newest_valid_q <= 1'b0;
+      echo_valid_q   <= 1'b0;
+    end
+    if (record) begin
+      newest_seq_q <= record_seq;
+      newest_time_q <= record_time;
+      echo_seq_q <= newest_seq_q;
+      echo_time_q <= newest_time_q;
+    end
+  end
+
+  a_echo_before_newest :
+  assert property (@(posedge clk_i) disable iff (!checks_on)
+      echo_valid == echo_valid_q &&
+      (!echo_valid || (echo_seq == echo_seq_q && echo_rx_time == echo_time_q)))
+  else $error("header echo is not the packet that was newest before the newest recorded one");
+
   // LOOP
   a_epsilon_range :
   assert property (@(posedge clk_i) disable iff (!checks_on)
@@ -301,6 +343,9 @@ module lntl_bf_sync_chk
   c_rho_still :
   cover property (@(posedge clk_i) disable iff (!checks_on)
       advance && last_valid_q && rho_moved == '0);
+  c_echo_not_newest :
+  cover property (@(posedge clk_i) disable iff (!checks_on)
+      echo_valid && newest_valid_q && echo_seq != newest_seq_q);
 
 endmodule
 
@@ -323,6 +368,12 @@ bind lntl_bf_sync lntl_bf_sync_chk u_sync_chk (
     .meas_lost    (meas.lost),
     .prev_valid   (stamp.prev_valid),
     .echo_valid   (stamp.echo_valid),
+    .echo_seq     (stamp.echo_seq),
+    .echo_rx_time (stamp.echo_rx_time),
+    .record       (record),
+    .record_clear (tables_clear),
+    .record_seq   (seq_q),
+    .record_time  (rx_time_q),
     .advance      (jbuf.advance),
     .base         (jbuf.base),
     .jbuf_clear   (jbuf.clear),
