@@ -278,9 +278,10 @@ Scripted peer
 ~~~~~~~~~~~~~
 
 ``dv/lib/bf_peer.py`` plays the other ear for tests of one instance. It
-ticks on a clock of its own (a period in cycles with a rate offset in ppm),
-sends one packet per frame with timestamps from that clock, and echoes the
-newest of the block's packets that has reached it. The remote beam is a
+ticks on a clock of its own (a period in cycles with a rate offset in ppm)
+and sends one packet per frame with timestamps from that clock. It takes the
+block's packets in the order they reached it and, as a real ear does, echoes
+the one that was newest before the newest. The remote beam is a
 pseudo-random sample of the remote tick index, so a redundant copy always
 equals its original. The test sets its FRESH flag, its active and pending
 settings, frames it leaves out, and damage of its own (a bad CRC, a short or

@@ -233,7 +233,8 @@ class ScriptedPeer:
 
     The packet of frame k leaves build_delay cycles after remote tick 32k + 31 and is timed then. The link
     model carries it to the block. The block's packets reach the peer `latency` cycles after their first
-    word, and the peer echoes the newest one that has arrived."""
+    word. Taken in the order of arrival, each one newer than all before it becomes the newest, and the peer
+    echoes the one that was newest before it."""
 
     def __init__(self, clock, rng, side=0, d=128, redundant=False, seed=0, build_delay=150):
         self.clock = clock
@@ -269,12 +270,14 @@ class ScriptedPeer:
 
     def echo(self, cycle):
         newest = None
-        for arrival, seq, rx_time in self.arrivals:
+        echo = None
+        for arrival, seq, rx_time in sorted(self.arrivals):
             if arrival > cycle:
-                continue
+                break
             if newest is None or serial_newer(seq, newest[0]):
+                echo = newest
                 newest = (seq, rx_time)
-        return newest
+        return echo
 
     # the peer's packets
     def frame_samples(self, frame):
