@@ -337,7 +337,8 @@ words, then the APB completion. What each check compares:
        reserved bits zero, fields zero without their valid flag, one packet
        per frame in sequence, PREV_TX_TIME equal to the local time at the
        previous packet's first word, ECHO_RX_TIME equal to the local time at
-       an arrival of that packet)
+       an arrival of that packet, and ECHO_SEQ older than a packet received
+       before the first word)
 
 The independent TX checks run in the tests of ``test_bf_top``. Everything
 else runs in every top-level test.

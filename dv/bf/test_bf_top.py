@@ -18,7 +18,17 @@ from bf_env import (
     seeded_pairs,
     tick_recip,
 )
-from bf_peer import FRAME_TICKS, RemoteClock, ScriptedPeer, check, decode, reserved_bits, serial_diff, valid_field_zeros
+from bf_peer import (
+    FRAME_TICKS,
+    RemoteClock,
+    ScriptedPeer,
+    check,
+    decode,
+    reserved_bits,
+    serial_diff,
+    serial_newer,
+    valid_field_zeros,
+)
 
 PERIOD = 260  # cycles a tick
 LATENCY_TICKS = 12  # one-way, 0.75 ms at 16 kHz
@@ -67,14 +77,19 @@ async def wait_locked(env, side, limit_ticks):
 def check_tx_packets(side, expect_redundant=None, first_tick=0):
     """Independent checks of the packets sent: format, CRC, reserved bits, fields without their valid flag,
     one packet per frame in sequence, PREV_TX_TIME against the local time at the previous packet's first word,
-    and ECHO_RX_TIME against the local time at the first word of a received packet of that sequence number."""
+    ECHO_RX_TIME against the local time at the first word of a received packet of that sequence number, and
+    ECHO_SEQ older than a well-formed packet received before the first word, because the echo is never the
+    newest accepted packet."""
     board = side.board
     previous = None
     recip = tick_recip(PERIOD)
     sent_times = {}
     rx_times = {}
-    for _tag, words, first, _last in side.rx_packets:
+    received = []  # (last cycle, seq) of the well-formed packets
+    for _tag, words, first, last in side.rx_packets:
         rx_times.setdefault(words[0] >> 16, set()).add(local_time(side.mic_cycles, first, recip, first_tick))
+        if not check(words):
+            received.append((last, words[0] >> 16))
     for words, first, _offer in side.tx_packets:
         try:
             packet = decode(words)
@@ -95,6 +110,9 @@ def check_tx_packets(side, expect_redundant=None, first_tick=0):
         if packet.echo_valid and packet.echo_rx_time not in rx_times.get(packet.echo_seq, ()):
             board.error(f"TX packet {packet.seq}: ECHO_RX_TIME {packet.echo_rx_time:#010x} matches no arrival of "
                         f"packet {packet.echo_seq}")
+        if packet.echo_valid and not any(last < first and serial_newer(seq, packet.echo_seq) for last, seq in received):
+            board.error(f"TX packet {packet.seq}: ECHO_SEQ {packet.echo_seq} with no newer packet received "
+                        f"before cycle {first}")
         sent_times[packet.seq] = local_time(side.mic_cycles, first, recip, first_tick)
         previous = packet.seq
 
