@@ -56,13 +56,19 @@ LOSS_FRAME = 1400              # the right ear's sequence number of the lost pac
 LOSS_SPAN = 4096
 LOSS_TICKS = LOSS_FRAME * FRAME + RIGHT_TICK_START + 2 * LOSS_SPAN
 
-# synchronization runs: rate offset of the right crystal (ppm), one-way latency (ms)
-# The corners, two draws of a pair-bench report and two draws uniform over the ranges.
-SYNC_CASES = [(250, 0.5), (250, 4.0), (-250, 0.5), (-250, 4.0), (-116, 2.36), (-197, 1.56), (-190, 2.26),
-              (6, 3.51)]
+# synchronization runs: rate offset of the right crystal (ppm), one-way latency (ms), the right ear's first
+# transfer after the left's (ticks), link seed (None takes one from the rate and latency)
+# The corners, two draws of a pair-bench report and two draws uniform over the ranges, then four draws of a
+# pair-model report, each with its own phase and seed.
+SYNC_RIGHT_PHASE = 0.37
+SYNC_CASES = [(ppm, latency, SYNC_RIGHT_PHASE, None)
+              for ppm, latency in ((250, 0.5), (250, 4.0), (-250, 0.5), (-250, 4.0), (-116, 2.36), (-197, 1.56),
+                                   (-190, 2.26), (6, 3.51))]
+SYNC_CASES += [(-198, 2.34, 0.93, 454883), (247, 1.43, 0.51, 199072), (-113, 0.88, 0.62, 361154),
+               (-250, 4.0, 0.37, 12)]
 SYNC_FRAMES = 800              # from the first tick, lock within 256 frames, the rest measured
 SYNC_SPANS = (100, 300)        # frames from LOCKED, each RMS held to the target, as is the whole locked part
-SYNC_RIGHT_PHASE = 0.37        # ticks, the right ear's first transfer after the left's
+SYNC_SPAN_MIN = 100            # the worst RMS over every span from LOCKED at least this long
 SYNC_RIGHT_START = 5000
 JOBS_MAX = 6
 
@@ -337,25 +343,32 @@ def loss_run(redundant, drop):
     return result
 
 
-def sync_key(ppm, latency_ms):
-    return f"sync {ppm:+d} ppm {latency_ms} ms"
+def sync_case(ppm, latency_ms, phase=SYNC_RIGHT_PHASE, seed=None):
+    case = f"{ppm:+g} ppm {latency_ms} ms"
+    return case if seed is None else f"{case} {phase} tick seed {seed}"
 
 
-def sync_run(ppm, latency_ms):
+def sync_key(*case):
+    return f"sync {sync_case(*case)}"
+
+
+def sync_run(ppm, latency_ms, phase=SYNC_RIGHT_PHASE, seed=None):
     started = time.process_time()
     ticks = SYNC_FRAMES * FRAME
     latency_ticks = latency_ms * RATE / 1000.0
-    seed = LINK_SEED + int(ppm) * 7 + int(latency_ms * 10)
-    run = PairRun(ticks, latency_ticks, JITTER_TICKS, seed, ppm=ppm, right_phase=SYNC_RIGHT_PHASE,
+    link_seed = LINK_SEED + int(ppm) * 7 + int(latency_ms * 10) if seed is None else seed
+    run = PairRun(ticks, latency_ticks, JITTER_TICKS, link_seed, ppm=ppm, right_phase=phase,
                   right_start=SYNC_RIGHT_START, propose=False).run()
-    result = {"name": sync_key(ppm, latency_ms), "ppm": ppm, "latency": latency_ms, "ears": {}}
+    result = {"name": sync_key(ppm, latency_ms, phase, seed), "ppm": ppm, "latency": latency_ms, "phase": phase,
+              "seed": seed, "ears": {}}
     for name in EARS:
         ear = run.ears[name]
         remote = run.ears[OTHER[name]]
         states = ear.records["state"]
         locked = next((index for index, state in enumerate(states) if state == rules.LINK_LOCKED), None)
         first_rx = ear.records["first_rx"]
-        figures = {"lock_frames": None, "rms": None, "peak": None, "measured_ticks": 0, "unlocked_after": 0}
+        figures = {"lock_frames": None, "rms": None, "rms_span": None, "peak": None, "measured_ticks": 0,
+                   "unlocked_after": 0}
         figures.update({f"rms{span}": None for span in SYNC_SPANS})
         if locked is not None and first_rx is not None:
             figures["lock_frames"] = (locked - first_rx) / FRAME
@@ -381,6 +394,12 @@ def sync_run(ppm, latency_ms):
             for span in SYNC_SPANS:
                 if errors.size >= span * FRAME and figures["unlocked_after"] == 0:
                     figures[f"rms{span}"] = float(np.sqrt(np.mean(errors[:span * FRAME] ** 2)))
+            shortest = SYNC_SPAN_MIN * FRAME
+            if errors.size >= shortest and figures["unlocked_after"] == 0:
+                prefix = np.sqrt(np.cumsum(errors ** 2) / np.arange(1, errors.size + 1))
+                figures["rms_span"] = float(np.max(prefix[shortest - 1:]))
+                windows = errors[:errors.size // shortest * shortest].reshape(-1, shortest).mean(axis=1)
+                figures["window_means"] = (float(np.min(windows)), float(np.max(windows)))
         result["ears"][name] = figures
     result["cpu"] = time.process_time() - started
     return result
@@ -448,13 +467,14 @@ def judge_scene(table, result):
                   "yes (check)", steady)
 
 
-def sync_tag(ppm, latency_ms):
-    return f"{'m' if ppm < 0 else 'p'}{abs(ppm)}_{latency_ms}ms"
+def sync_tag(ppm, latency_ms, seed=None):
+    tag = f"{'m' if ppm < 0 else 'p'}{abs(ppm)}_{latency_ms}ms"
+    return tag if seed is None else f"{tag}_seed{seed}"
 
 
 def judge_sync(table, result):
-    case = f"{result['ppm']:+d} ppm {result['latency']} ms"
-    tag = sync_tag(result["ppm"], result["latency"])
+    case = sync_case(result["ppm"], result["latency"], result["phase"], result["seed"])
+    tag = sync_tag(result["ppm"], result["latency"], result["seed"])
     for name in EARS:
         figures = result["ears"][name]
         lock = figures["lock_frames"]
@@ -467,9 +487,16 @@ def judge_sync(table, result):
                       f"<= {ALIGN_RMS}", rms is not None and rms <= ALIGN_RMS)
         table.add(f"bf_accuracy.sync_{tag}_{name}.rms", f"sync {case} {name} error RMS, all locked (tick)",
                   figures["rms"], f"<= {ALIGN_RMS}", figures["rms"] is not None and figures["rms"] <= ALIGN_RMS)
+        table.add(f"bf_accuracy.sync_{tag}_{name}.span",
+                  f"sync {case} {name} error RMS, worst span of {SYNC_SPAN_MIN}+ frames from LOCKED (tick)",
+                  figures["rms_span"], f"<= {ALIGN_RMS}",
+                  figures["rms_span"] is not None and figures["rms_span"] <= ALIGN_RMS)
         table.add(f"bf_accuracy.sync_{tag}_{name}.peak", f"sync {case} {name} error peak (tick)", figures["peak"],
                   f"<= {ALIGN_PEAK}", figures["peak"] is not None and figures["peak"] <= ALIGN_PEAK)
         table.add(None, f"sync {case} {name} error mean (tick)", figures.get("mean"), None, True)
+        window_means = figures.get("window_means")
+        table.add(None, f"sync {case} {name} error mean per {SYNC_SPAN_MIN} frames locked (tick)",
+                  window_means and f"{window_means[0]:+.3f} to {window_means[1]:+.3f}", None, True)
         table.add(f"bf_accuracy.sync_{tag}_{name}.held", f"sync {case} {name} ticks out of LOCKED",
                   figures["unlocked_after"], "0", figures["unlocked_after"] == 0)
         table.add(f"bf_accuracy.sync_{tag}_{name}.measured", f"sync {case} {name} measured ticks",
@@ -545,8 +572,8 @@ def main():
         work["loss_redundant_drop"] = (loss_run, True, True)
         work["loss_plain_drop"] = (loss_run, False, True)
     if "sync" in args.only:
-        for ppm, latency in SYNC_CASES:
-            work[sync_key(ppm, latency)] = (sync_run, ppm, latency)
+        for case in SYNC_CASES:
+            work[sync_key(*case)] = (sync_run, *case)
 
     wall = time.monotonic()
     results = {}
@@ -576,12 +603,12 @@ def main():
     if "loss" in args.only:
         judge_loss(table, good)
     if "sync" in args.only:
-        for ppm, latency in SYNC_CASES:
-            key = sync_key(ppm, latency)
+        for ppm, latency, phase, seed in SYNC_CASES:
+            key = sync_key(ppm, latency, phase, seed)
             if key in good:
                 judge_sync(table, good[key])
             else:
-                table.add(f"bf_accuracy.sync_{sync_tag(ppm, latency)}", key, None, f"<= {ALIGN_RMS}", False)
+                table.add(f"bf_accuracy.sync_{sync_tag(ppm, latency, seed)}", key, None, f"<= {ALIGN_RMS}", False)
     table.print()
     for key, result in results.items():
         if "cpu" in result:
