@@ -223,7 +223,7 @@ BF_PYTHONPATH := $(ROOT)/dv/bf:$(ROOT)/dv/tests/cases
 # Lintel-BF has no regress-only case, so make regress adds nothing for it.
 CI_TESTS += test-bf
 
-.PHONY: lint-bf-verilator lint-bf-slang elab-bf bf-synth model test-bf bf-accuracy test-bf-units \
+.PHONY: lint-bf-verilator lint-bf-slang elab-bf bf-synth model test-bf bf-accuracy bf-sync-sweep test-bf-units \
         test-bf-top $(addprefix test-bf-unit-,$(BF_UNIT_BENCHES)) \
         $(addprefix test-bf-top-,$(BF_TOP_MODULES)) $(addprefix test-bf-pair-,$(BF_PAIR_MODULES))
 
@@ -253,6 +253,14 @@ test-bf: bf-accuracy test-bf-units test-bf-top
 # noise reduction, synchronization and packet loss of the two-ear scene at model level
 bf-accuracy:
 	python3 dv/model/bf_accuracy.py
+
+# synchronization at model level over a drawn set of rates, latencies and phases, outside CI
+# SWEEP_JOBS empty runs one process per core.
+SWEEP_CASES ?= 288
+SWEEP_SEED ?= 1
+SWEEP_JOBS ?=
+bf-sync-sweep:
+	python3 dv/model/bf_sync_sweep.py --cases $(SWEEP_CASES) --seed $(SWEEP_SEED) $(if $(SWEEP_JOBS),--jobs $(SWEEP_JOBS))
 
 test-bf-units: $(addprefix test-bf-unit-,$(BF_UNIT_BENCHES))
 
