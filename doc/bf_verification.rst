@@ -562,6 +562,9 @@ instance against the scripted peer.
    * - ``make bf-accuracy``
      - noise reduction, packet loss and synchronization at model level (see
        below)
+   * - ``make bf-sync-sweep``
+     - synchronization at model level over drawn cases (see below), outside
+       CI
    * - ``make model``
      - the Murphi models (see below), outside CI
 
@@ -1265,26 +1268,41 @@ MU_SHIFT 4 once both ears are LOCKED, and it applies after LEAD frames.
   the SNR improvement over the 4,096 ticks from the left ear's first tick
   after the packet's nominal due time is reported, next to the same ticks of
   the lossless run.
-- Synchronization runs 800 frames in eight cases of rate offset (the right
-  crystal against the left) and one-way latency: the four corners of +-250
-  ppm and 0.5 and 4 ms, -116 ppm at 2.36 ms and -197 ppm at 1.56 ms (two
-  draws that a pair-bench run reported), and two draws uniform over the
-  ranges, -190 ppm at 2.26 ms and +6 ppm at 3.51 ms. The last two were drawn
-  once with a fixed seed before the first run. Every case has jitter of +-1
-  tick, silent microphones and local mode, and the right ear starts 0.37
-  ticks after the left. Lock is counted from the pass that takes an ear's
-  first packet. The alignment error (theta less the true offset of the two
-  tick counters at each local transfer) is taken from the first LOCKED tick.
-  Its RMS over the first 100 frames, over the first 300 frames and over the
-  whole locked part of the run (about 635 frames) is each held to 0.1 tick,
-  and its peak over the whole locked part to 0.5 tick. A span that the run
-  does not cover, or that the state leaves LOCKED within, is a missing
+- Synchronization runs 800 frames in twelve cases of rate offset (the right
+  crystal against the left) and one-way latency. Eight start the right ear
+  0.37 ticks after the left and take a link seed from the rate and latency:
+  the four corners of +-250 ppm and 0.5 and 4 ms, -116 ppm at 2.36 ms and
+  -197 ppm at 1.56 ms (two draws that a pair-bench run reported), and two
+  draws uniform over the ranges, -190 ppm at 2.26 ms and +6 ppm at 3.51 ms,
+  drawn once with a fixed seed before the first run. Four more are draws
+  that a pair-model run reported, each with its own right-ear phase and
+  link seed: -198 ppm, 2.34 ms, 0.93 tick, seed 454883; +247 ppm, 1.43 ms,
+  0.51 tick, seed 199072; -113 ppm, 0.88 ms, 0.62 tick, seed 361154; -250
+  ppm, 4 ms, 0.37 tick, seed 12. Every case
+  has jitter of +-1 tick, silent microphones and local mode. Lock is counted
+  from the pass that takes an ear's first packet. The alignment error (theta
+  less the true offset of the two tick counters at each local transfer) is
+  taken from the first LOCKED tick. Its RMS over the first 100 frames, over
+  the first 300 frames, over the whole locked part of the run (about 635
+  frames) and over the worst span from LOCKED of at least 100 frames (every
+  length in ticks) is each held to 0.1 tick, and its peak over the whole
+  locked part to 0.5 tick. The lowest and highest mean error of the
+  consecutive 100-frame windows from LOCKED are reported. A span that the
+  run does not cover, or that the state leaves LOCKED within, is a missing
   figure and fails.
 
+``make bf-sync-sweep`` runs ``dv/model/bf_sync_sweep.py``, the same
+synchronization measurement over ``SWEEP_CASES`` cases (288 by default)
+drawn with ``SWEEP_SEED`` (1) uniform over -250 to +250 ppm, 0.5 to 4 ms, a
+right-ear phase of 0 to 1 tick and a link seed, on ``SWEEP_JOBS`` processes
+(every core when unset). For each of the three RMS figures, the peak and the
+lock time it prints how many of the ear figures miss the target and the
+worst one with its case. It fails when a run fails or a figure cannot be
+computed, and it reports the misses without failing on them.
+
 The measured column comes from ``make bf-accuracy`` with
-``BF_ACCURACY_JOBS=2``. Three runs (one through make, two of the script
-itself) gave the same figures, in 20 to 23 s of wall time and 41 to 47
-CPU-seconds.
+``BF_ACCURACY_JOBS=2``. Three runs through make gave the same figures, in
+16 to 19 s of wall time and 33 to 38 CPU-seconds.
 
 .. list-table::
    :header-rows: 1
@@ -1338,11 +1356,11 @@ CPU-seconds.
      - reported
    * - frames from the first packet to LOCKED, every case and ear
      - at most 256
-     - 160.9 to 163.0
+     - 161.9 to 164.1
      - met
    * - alignment error peak, every case and ear
      - at most 0.5 tick
-     - 0.131 to 0.298 tick
+     - 0.133 to 0.228 tick
      - met
    * - ticks out of LOCKED after the lock, every case and ear
      - 0
@@ -1350,12 +1368,13 @@ CPU-seconds.
      - met
 
 The alignment error of the synchronization runs, in ticks, with the RMS
-over the first 100 and 300 frames after LOCKED and over the whole locked
-part. Every RMS target is 0.1 tick. The figures in bold miss it.
+over the first 100 and 300 frames after LOCKED, over the whole locked part
+and over the worst span from LOCKED. Every RMS target is 0.1 tick. The
+figures in bold miss it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 12 12 12 12 10 10
+   :widths: 24 8 10 10 10 10 10 9 9
 
    * - Case
      - Ear
@@ -1363,136 +1382,225 @@ part. Every RMS target is 0.1 tick. The figures in bold miss it.
      - RMS 100
      - RMS 300
      - RMS all
+     - RMS worst span
      - Peak
      - Mean
    * - +250 ppm, 0.5 ms
      - left
-     - 161.0
-     - 0.036
-     - 0.049
-     - 0.052
-     - 0.142
-     - -0.001
+     - 161.9
+     - 0.033
+     - 0.047
+     - 0.051
+     - 0.056
+     - 0.135
+     - 0.004
    * - +250 ppm, 0.5 ms
      - right
-     - 161.0
-     - 0.039
-     - 0.050
-     - 0.051
-     - 0.139
-     - 0.000
-   * - +250 ppm, 4 ms
-     - left
-     - 163.0
-     - 0.073
-     - 0.056
-     - 0.072
-     - 0.166
+     - 162.0
+     - 0.034
      - 0.048
+     - 0.052
+     - 0.056
+     - 0.140
+     - -0.004
+   * - +250 ppm, 4 ms
+     - left
+     - 164.0
+     - 0.075
+     - 0.057
+     - 0.075
+     - 0.078
+     - 0.167
+     - 0.052
    * - +250 ppm, 4 ms
      - right
-     - 162.0
-     - 0.063
-     - 0.052
-     - 0.070
-     - 0.157
-     - -0.045
-   * - -250 ppm, 0.5 ms
-     - left
-     - 161.1
-     - **0.108**
-     - 0.074
-     - 0.070
-     - 0.158
-     - 0.012
-   * - -250 ppm, 0.5 ms
-     - right
-     - 160.9
-     - 0.096
-     - 0.068
-     - 0.067
-     - 0.154
-     - -0.013
-   * - -250 ppm, 4 ms
-     - left
      - 163.0
-     - 0.070
-     - 0.087
-     - 0.067
+     - 0.060
+     - 0.051
+     - 0.072
+     - 0.074
+     - 0.161
+     - -0.049
+   * - -250 ppm, 0.5 ms
+     - left
+     - 162.1
+     - **0.115**
+     - 0.077
+     - 0.071
+     - **0.115**
      - 0.171
-     - -0.010
+     - 0.008
+   * - -250 ppm, 0.5 ms
+     - right
+     - 161.9
+     - **0.112**
+     - 0.075
+     - 0.069
+     - **0.112**
+     - 0.165
+     - -0.008
+   * - -250 ppm, 4 ms
+     - left
+     - 164.0
+     - 0.069
+     - 0.087
+     - 0.068
+     - 0.095
+     - 0.168
+     - -0.014
    * - -250 ppm, 4 ms
      - right
-     - 162.0
-     - 0.072
-     - 0.087
+     - 163.0
+     - 0.064
+     - 0.085
      - 0.066
-     - 0.177
-     - 0.007
+     - 0.091
+     - 0.170
+     - 0.012
    * - -116 ppm, 2.36 ms
      - left
-     - 162.0
-     - 0.069
+     - 163.0
+     - 0.072
      - 0.071
      - 0.062
-     - 0.148
-     - 0.003
+     - 0.075
+     - 0.151
+     - 0.001
    * - -116 ppm, 2.36 ms
      - right
-     - 161.0
-     - 0.072
+     - 162.0
      - 0.079
-     - **0.110**
-     - 0.288
-     - 0.069
+     - 0.074
+     - 0.066
+     - 0.083
+     - 0.156
+     - -0.009
    * - -197 ppm, 1.56 ms
      - left
-     - 162.0
-     - **0.106**
-     - 0.086
-     - 0.075
-     - 0.175
-     - 0.007
-   * - -197 ppm, 1.56 ms
-     - right
-     - 161.0
+     - 163.1
      - 0.029
-     - 0.056
+     - 0.057
      - 0.061
-     - 0.131
-     - 0.004
+     - 0.062
+     - 0.145
+     - -0.008
+   * - -197 ppm, 1.56 ms
+     - right
+     - 162.0
+     - 0.028
+     - 0.058
+     - 0.061
+     - 0.062
+     - 0.133
+     - 0.008
    * - -190 ppm, 2.26 ms
      - left
-     - 162.0
-     - 0.032
-     - 0.060
-     - 0.077
-     - 0.187
-     - -0.050
+     - 163.0
+     - 0.033
+     - 0.062
+     - 0.079
+     - 0.079
+     - 0.201
+     - -0.053
    * - -190 ppm, 2.26 ms
      - right
-     - 161.0
-     - 0.035
-     - 0.064
-     - **0.122**
-     - 0.262
-     - 0.097
+     - 161.9
+     - 0.029
+     - 0.060
+     - 0.076
+     - 0.076
+     - 0.196
+     - 0.049
    * - +6 ppm, 3.51 ms
      - left
      - 163.0
-     - 0.082
-     - **0.127**
-     - **0.133**
-     - 0.298
-     - 0.102
+     - 0.071
+     - 0.048
+     - 0.084
+     - 0.085
+     - 0.213
+     - -0.029
    * - +6 ppm, 3.51 ms
      - right
-     - 162.0
+     - 163.0
      - 0.075
      - 0.051
-     - 0.080
+     - 0.081
+     - 0.081
      - 0.202
      - 0.021
+   * - -198 ppm, 2.34 ms, 0.93 tick, seed 454883
+     - left
+     - 163.1
+     - 0.059
+     - 0.092
+     - 0.076
+     - **0.101**
+     - 0.182
+     - -0.047
+   * - -198 ppm, 2.34 ms, 0.93 tick, seed 454883
+     - right
+     - 162.0
+     - 0.067
+     - 0.100
+     - 0.080
+     - **0.109**
+     - 0.228
+     - 0.050
+   * - +247 ppm, 1.43 ms, 0.51 tick, seed 199072
+     - left
+     - 162.0
+     - 0.097
+     - 0.066
+     - 0.088
+     - 0.097
+     - 0.219
+     - 0.046
+   * - +247 ppm, 1.43 ms, 0.51 tick, seed 199072
+     - right
+     - 162.1
+     - 0.088
+     - 0.062
+     - 0.087
+     - 0.088
+     - 0.212
+     - -0.043
+   * - -113 ppm, 0.88 ms, 0.62 tick, seed 361154
+     - left
+     - 162.0
+     - **0.122**
+     - 0.082
+     - 0.089
+     - **0.122**
+     - 0.217
+     - 0.021
+   * - -113 ppm, 0.88 ms, 0.62 tick, seed 361154
+     - right
+     - 162.0
+     - **0.117**
+     - 0.080
+     - 0.088
+     - **0.117**
+     - 0.225
+     - -0.021
+   * - -250 ppm, 4 ms, 0.37 tick, seed 12
+     - left
+     - 164.1
+     - **0.130**
+     - **0.109**
+     - 0.084
+     - **0.138**
+     - 0.211
+     - -0.041
+   * - -250 ppm, 4 ms, 0.37 tick, seed 12
+     - right
+     - 163.0
+     - **0.130**
+     - **0.108**
+     - 0.083
+     - **0.138**
+     - 0.201
+     - 0.039
 
 The misses, as far as diagnostic runs of the model outside the repository
 explain them:
@@ -1513,26 +1621,23 @@ explain them:
   jitter changes no output sample and no theta on either ear, which is what
   ``b2_loss_with_redundancy`` checks on the RTL. The target cannot hold with
   jitter while the loop takes every packet.
-- The left ear at -250 ppm and 0.5 ms misses over the first 100 frames by
-  0.008 tick and meets the target over 300 frames. Its epsilon has settled
-  by then, and the error is the slow wander of the tracking loop (5, 16)
-  under the jitter. The same run with the right ear started 1.37 to 6.37
-  ticks after the left gives 0.108 to 0.109, so it does not depend on the
-  phase of the two ears. A float64 simulation of the loop alone puts the
+- The alignment misses are the wander of the tracking loop at the gains
+  (5, 16) under +-1 tick of jitter. Every missing run has 100-frame window
+  means of both signs (for example -0.115 to +0.108 tick on the left ear at
+  -113 ppm and 0.88 ms), so its error drifts and does not sit at an offset
+  of one sign. In diagnostic runs outside the repository, the missing draws
+  and the four worst cases of the sweep were run again with only the link
+  seed changed. Most of those runs met the target, and the mean error over
+  the first 100 frames, averaged over the seeds of a case, stayed within a
+  few hundredths of a tick. A float64 simulation of the loop alone puts the
   100-frame RMS of this loop above 0.1 tick in about one window in ten even
   in steady state.
-- The other four misses come with a mean error of 0.07 to 0.10 tick on one
-  ear, and they depend on when the right ear starts. The peer echoes its
-  newest accepted packet, so a packet that reaches it within the jitter of
-  the pass that builds its next header is echoed only when it came early.
-  The b term of the measurement, and theta with it, is then biased. With
-  the right ear started later, the figures become 0.031 (-197 ppm, left,
-  100 frames, at 1.37 ticks), 0.064 (-116 ppm, right, whole run, at 3.37
-  ticks), 0.080 (-190 ppm, right, whole run, at 3.37 ticks) and 0.082 (+6
-  ppm, left, whole run, at 1.37 ticks). These runs were made outside the
-  repository with the same model and link seeds. At a rate offset the phase
-  drifts through the window, so the bias comes and goes over some hundred
-  frames, and at a small offset it can stay for the whole run.
+- A steady offset of a few hundredths of a tick remains, which follows the
+  sign of the rate offset and grows with the latency (diagnostic runs
+  averaged over link seeds at the corners and at 0 ppm). That is consistent
+  with a measurement that describes the offset about one latency and one
+  frame before the loop applies it. It adds to the wander in the corners
+  but stays well below 0.1 tick alone.
 
 With the loop rule of the previous revision, in which the gains switched
 from (3, 11) to (5, 15) at ACQ_COUNT 96, the same eight cases gave LOCKED
@@ -1540,36 +1645,67 @@ after 96.9 to 99.0 frames and an RMS over the first 100 frames after LOCKED
 of 0.060 to 0.301 tick, with 9 of the 16 figures above 0.1 tick and one at
 0.100 (0.301 and 0.287 at -197 ppm). That run patched the previous loop
 step into the model outside the repository. The gear shift removed the
-transient after LOCKED, and the remaining misses come from the two causes
+transient after LOCKED.
+
+The three misses of the scene and loss runs and the sixteen alignment
+misses are listed in ``dv/known_issues.txt`` under their figure names, such
+as ``bf_accuracy.match_right`` and
+``bf_accuracy.sync_m113_0.88ms_seed361154_left.rms100``. The two runs made
+with them listed reported the nineteen as known issues and exited 0.
+
+The sweep of ``make bf-sync-sweep`` at its defaults (288 cases, draw seed
+1) ran on four processes in 134 s of wall time and 346 CPU-seconds. The
+target is missed in the share of ear figures below, for the cause given
 above.
 
-The nine misses are listed in ``dv/known_issues.txt`` under their figure
-names (``bf_accuracy.match_right``, ``bf_accuracy.loss_redundant_left``,
-``bf_accuracy.loss_redundant_right``,
-``bf_accuracy.sync_m250_0.5ms_left.rms100``,
-``bf_accuracy.sync_m197_1.56ms_left.rms100``,
-``bf_accuracy.sync_m116_2.36ms_right.rms``,
-``bf_accuracy.sync_m190_2.26ms_right.rms``,
-``bf_accuracy.sync_p6_3.51ms_left.rms300`` and
-``bf_accuracy.sync_p6_3.51ms_left.rms``). The two runs made with them
-listed reported the nine as known issues and exited 0.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 20 32
+
+   * - Figure, both ears of 288 cases
+     - Target
+     - Missed
+     - Worst
+   * - alignment error RMS over the first 100 frames after LOCKED
+     - at most 0.1 tick
+     - 47 of 576 (8.2%)
+     - 0.161 tick (-238.1 ppm, 0.729 ms, 0.964 tick, seed 351632525, right ear)
+   * - alignment error RMS over the first 300 frames after LOCKED
+     - at most 0.1 tick
+     - 11 of 576 (1.9%)
+     - 0.116 tick (same case)
+   * - alignment error RMS over the worst span from LOCKED
+     - at most 0.1 tick
+     - 75 of 576 (13.0%)
+     - 0.161 tick (same case)
+   * - alignment error peak
+     - at most 0.5 tick
+     - 0 of 576
+     - 0.283 tick
+   * - frames from the first packet to LOCKED
+     - at most 256
+     - 0 of 576
+     - 164.1
 
 The synchronization runs use one link seed each and silent microphones, and
 they run at the real tick period, not at the 300 cycles a tick of the pair
-bench. The loss runs drop one packet in one direction only (right to left).
+bench. The sweep spreads the link seed, the rate, the latency and the phase
+of the two ears. The loss runs drop one packet in one direction only (right
+to left).
 
 CI cost
 -------
 
 ``make test-bf`` runs ``make bf-accuracy``, the two unit benches and the
 top-level modules. The model tests run in ``make test-model``, the 30 mutant
-rows in ``make mutants``, and ``make model`` and ``make bf-synth`` stay
-outside CI. The figures below come from the ``.ci/run`` of adba15f on eight
-cores (the verification notes of Lintel-ATTN, CI time, give the whole run).
+rows in ``make mutants``, and ``make model``, ``make bf-sync-sweep`` and
+``make bf-synth`` stay outside CI. The figures below come from the
+``.ci/run`` of adba15f on eight cores (the verification notes of
+Lintel-ATTN, CI time, give the whole run).
 ``make bf-accuracy`` and the model tests run inside ``make test`` and
 ``make test-model``, which log no time of their own, so their figures come
-from separate runs of ``python3 dv/model/bf_accuracy.py`` and of pytest on
-the three BF test files.
+from separate runs of ``make bf-accuracy`` and of pytest on the three BF
+test files.
 
 .. list-table::
    :header-rows: 1
@@ -1597,8 +1733,8 @@ the three BF test files.
      - 5
      - 4
    * - ``make bf-accuracy`` (separate run, two processes)
-     - 20 to 23
-     - 41 to 47
+     - 16 to 19
+     - 33 to 38
    * - model tests of Lintel-BF (separate run)
      - 10
      - about 10
@@ -1619,26 +1755,23 @@ Known gaps
   It is met on the RTL only with a fixed latency and equal tick periods
   (``b2_loss_with_redundancy``). The specification gives the target without
   that condition.
-- The far ear misses the 0.5 dB match to float64 by 0.7 dB, and six
-  alignment figures of four synchronization cases miss 0.1 tick RMS by
-  0.006 to 0.033 tick.
-- The echo of the newest accepted packet biases theta by up to about 0.1
-  tick on one ear while the packets of the other ear reach it within the
-  jitter of its header pass. The rule that picks the echo is part of the
-  packet layout and the agreement (an echo confirms), and it is not changed.
-  An echo that does not depend on the echoed packet's own arrival time
-  (for example the packet before the newest) would remove the bias.
-- At the reset gains the tracking loop wanders enough under +-1 tick of
-  jitter that a 100-frame RMS exceeds 0.1 tick in about one window in ten,
-  by a float64 simulation of the loop alone. The gear shift does not change
-  that floor.
+- The far ear misses the 0.5 dB match to float64 by 0.7 dB.
+- The alignment target is missed in a share of the cases within the
+  specified conditions. At the reset gains the tracking loop wanders under
+  +-1 tick of jitter, and over the 288 cases of ``make bf-sync-sweep`` the
+  RMS over the first 100 frames after LOCKED misses 0.1 tick in 47 of 576
+  ear figures and some span from LOCKED misses in 75, by up to 0.061 tick.
+  In ``make bf-accuracy`` 16 of the 96 RMS figures miss, by 0.001 to 0.038
+  tick. The gear shift does not change that floor, and the loop gains are
+  not changed.
 - ``lock_rate_offset`` sets ACQ_COUNT 96 at +250 ppm and 4 at -250 ppm and
   logs the alignment error without holding it to the target.
   ``sync_after_lock`` holds the target on the RTL at the reset ACQ_COUNT over
   the first 100 frames after LOCKED and to the end of the run, in three draws
   of one seed each. The spread of rate offsets and latencies rests on ``make
-  bf-accuracy``. The RTL's theta is compared with the model every 10 frames
-  and at the end, and the per-tick error is taken from the model's theta.
+  bf-accuracy`` and ``make bf-sync-sweep``. The RTL's theta is compared with
+  the model every 10 frames and at the end, and the per-tick error is taken
+  from the model's theta.
 - The top-level tests tick every 260 cycles, not every 33,312, so the
   fraction of the local time and the timestamps are exercised at a coarse
   grain in the RTL. The model-level runs use the real period.
