@@ -1326,11 +1326,11 @@ The measured column comes from ``make bf-accuracy`` with
      - reported
    * - fixed point less float64, left
      - within 0.5 dB
-     - 0.00 dB
+     - 0.01 dB
      - met
    * - fixed point less float64, right
      - within 0.5 dB
-     - 1.21 dB
+     - 1.22 dB
      - missed
    * - output less shadow sum, each ear
      - at most -30 dB (check)
@@ -1339,7 +1339,7 @@ The measured column comes from ``make bf-accuracy`` with
    * - output samples changed by one lost packet with REDUNDANT, left and
        right
      - 0
-     - 5,302 and 1,464
+     - 858 and 6,099
      - missed
    * - RX_LOST_FRAMES and the RX_REFILLED increase, left, REDUNDANT set
      - 1 and 1 (check)
@@ -1348,7 +1348,7 @@ The measured column comes from ``make bf-accuracy`` with
    * - SNR improvement over 4,096 ticks after one lost packet without
        REDUNDANT, left and right
      - none
-     - 13.87 dB (15.92 dB without the loss), 8.83 dB (8.83 dB)
+     - 13.88 dB (15.91 dB without the loss), 8.81 dB (8.84 dB)
      - reported
    * - CONCEALED after that loss, left
      - none
@@ -1616,8 +1616,9 @@ explain them:
 - The redundant copy does refill the lost frame (CONCEALED stays 0), but the
   lost packet also carries timestamps. Without its measurement theta differs
   from the pass that would have taken it, then the left resampler's phase,
-  and the left output 32 ticks after the due time. The right ear follows 61
-  ticks after it through the echo fields. The same pair of runs without
+  and the left output 214 ticks after the due time. The right ear's theta
+  differs 35 ticks after the due time, through the echo fields of the left
+  ear's packets, and its output 3 ticks later. The same pair of runs without
   jitter changes no output sample and no theta on either ear, which is what
   ``b2_loss_with_redundancy`` checks on the RTL. The target cannot hold with
   jitter while the loop takes every packet.
@@ -1749,7 +1750,7 @@ Known gaps
   are checked against a range, STATUS.BUSY only as clear between passes and
   ``irq_o`` only at quiet points. Writes of the link and loop settings and
   interrupt clears that meet a pass are not made by any test.
-- The loss target with REDUNDANT set is missed under jitter (5,302 and 1,464
+- The loss target with REDUNDANT set is missed under jitter (858 and 6,099
   changed samples), because the lost packet's timestamps are missing from
   the loop.
   It is met on the RTL only with a fixed latency and equal tick periods
