@@ -352,12 +352,12 @@ def sync_key(*case):
     return f"sync {sync_case(*case)}"
 
 
-def sync_run(ppm, latency_ms, phase=SYNC_RIGHT_PHASE, seed=None):
+def sync_run(ppm, latency_ms, phase=SYNC_RIGHT_PHASE, seed=None, jitter=JITTER_TICKS):
     started = time.process_time()
     ticks = SYNC_FRAMES * FRAME
     latency_ticks = latency_ms * RATE / 1000.0
     link_seed = LINK_SEED + int(ppm) * 7 + int(latency_ms * 10) if seed is None else seed
-    run = PairRun(ticks, latency_ticks, JITTER_TICKS, link_seed, ppm=ppm, right_phase=phase,
+    run = PairRun(ticks, latency_ticks, jitter, link_seed, ppm=ppm, right_phase=phase,
                   right_start=SYNC_RIGHT_START, propose=False).run()
     result = {"name": sync_key(ppm, latency_ms, phase, seed), "ppm": ppm, "latency": latency_ms, "phase": phase,
               "seed": seed, "ears": {}}

@@ -72,6 +72,24 @@ def main():
         share = f"{missed} of {len(values[key])} ({100.0 * missed / len(values[key]):.1f}%)"
         worst, where = max(values[key])
         print(f"{label:{width}}  {'<= ' + format(target, 'g'):>8}  {share:>20}  {worst:7.3f}  {where}")
+
+    # Without jitter the error left is the loop's steady offset, which follows the rate and the latency.
+    corners = [(ppm, latency) for ppm in (250.0, -250.0) for latency in (0.5, 4.0)]
+    with ProcessPoolExecutor(max_workers=min(args.jobs, len(corners))) as pool:
+        steady = list(pool.map(accuracy.guarded, [accuracy.sync_run] * len(corners), *zip(*corners),
+                               [accuracy.SYNC_RIGHT_PHASE] * len(corners), [None] * len(corners),
+                               [0.0] * len(corners)))
+    print("mean error over the locked run without jitter (tick):")
+    for (ppm, latency), result in zip(corners, steady):
+        case = accuracy.sync_case(ppm, latency)
+        if "error" in result:
+            failures.append(f"{case} without jitter: run failed\n{result['error']}")
+            continue
+        means = {ear: figures.get("mean") for ear, figures in result["ears"].items()}
+        if any(mean is None or not np.isfinite(mean) for mean in means.values()):
+            failures.append(f"{case} without jitter: mean missing")
+            continue
+        print(f"  {case}: " + ", ".join(f"{ear} {mean:+.4f}" for ear, mean in means.items()))
     for failure in failures:
         print(f"FAIL: {failure}")
     return 1 if failures else 0
