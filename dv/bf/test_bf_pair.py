@@ -30,8 +30,13 @@ READBACK_FRAMES = 10
 FIRST_PACKET_TICKS = 128  # a frame, 4 ms and the jitter, rounded up
 READ_ROOM_CYCLES = 48  # four reads with their random idle cycles
 POLL_CYCLES = 1024  # the lock and the readbacks need no finer step, and each wake costs CPU time
-# rate offset of the right ear (ppm) and one-way latency (ms), both signs near the limits and one in the middle
-SYNC_DRAWS = [(-116, 2.36), (245, 3.9), (-245, 0.6)]
+# rate offset of the right ear (ppm) and one-way latency (ms), both signs near the limits, one in the middle and
+# one with the left ear's packets reaching the right ear at its frame-end pass
+SYNC_DRAWS = [(-116, 2.36), (245, 3.9), (-245, 0.6), (30, 2.64)]
+# The right ear starts this many cycles after the left where a draw sets it. At 2.64 ms the left ear's packets then
+# reach the right ear within the jitter of its frame-end pass, where an echo of the newest accepted packet would
+# bias the left ear's theta.
+SYNC_RIGHT_DELAYS = {(30, 2.64): 2770}
 BINAURAL_ADAPT = regs.MODE_BINAURAL | regs.SET_ADAPT | 4 << regs.SET_MU_SHIFT_SHIFT
 
 
@@ -189,7 +194,10 @@ async def sync_after_lock(dut, ppm, latency_ms):
     left, right = env.sides
     seed = 0x900 + SYNC_DRAWS.index((ppm, latency_ms))
     latency_ticks = latency_ms * TICKS_PER_MS
-    await pair_up(env, seed, ticks, PERIOD, latency_ticks, ppm=ppm, acq_count=None, lead=None)
+    await pair_up(env, seed, ticks, PERIOD, latency_ticks, ppm=ppm, acq_count=None, lead=None,
+                  right_delay=SYNC_RIGHT_DELAYS.get((ppm, latency_ms)))
+    figure(env.log, "%+d ppm, %.2f ms: right ear started %d cycles after the left", ppm, latency_ms,
+           right.mic.start - left.mic.start)
     await env.wait_until(lambda: both_locked(env) or left.ticks >= lock_limit, step=POLL_CYCLES)
 
     # Each ear runs on for the span from here, which covers the span after its own lock.

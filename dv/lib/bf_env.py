@@ -923,8 +923,10 @@ async def pair_start(dut, bound_cycles):
 
 
 async def pair_up(env, seed, ticks, period, latency_ticks, ppm=250.0, jitter=True, acq_count=4, timeout=None,
-                  redundant=False, lead=3, **faults):
-    """Both ears with a fixed beam and the link on; the right ear's ticks are ppm slower than the left's."""
+                  redundant=False, lead=3, right_delay=None, **faults):
+    """Both ears with a fixed beam and the link on; the right ear's ticks are ppm slower than the left's. The right
+    ear's first tick comes right_delay cycles after the left's, or 0 to a tick less 4 cycles drawn from the test's
+    seed when it is None."""
     left, right = env.sides
     for side, is_left in ((left, True), (right, False)):
         await load_beam(side)
@@ -935,5 +937,6 @@ async def pair_up(env, seed, ticks, period, latency_ticks, ppm=250.0, jitter=Tru
     left.send(seeded_pairs(seed), ticks)
     right.send(seeded_pairs(seed + 1), ticks)
     left.pace(period)
-    right.pace(period * (1 + ppm * 1e-6), delay=env.rng.randint(4, period))
+    delay = env.rng.randint(4, period) if right_delay is None else right_delay + 4
+    right.pace(period * (1 + ppm * 1e-6), delay=delay)
     return l2r, r2l
