@@ -451,13 +451,16 @@ instance against the scripted peer.
        ACQ_COUNT is 4 to keep the run short. The alignment error is logged
        but not held to its target (see the known gaps).
    * - ``test_bf_pair.sync_after_lock`` (-116 ppm and 2.36 ms, +245 ppm
-       and 3.9 ms, -245 ppm and 0.6 ms)
+       and 3.9 ms, -245 ppm and 0.6 ms, +30 ppm and 2.64 ms)
      - the loop gains, ACQ_COUNT, TOLERANCE and LINK_TIMEOUT at their reset
        values, with jitter of +-1 tick each way. Each ear must lock within
        256 frames of its first packet and then hold the alignment error to
        0.1 tick RMS and 0.5 tick peak over the 100 frames after LOCKED and
        over every LOCKED tick to the end of the run. Theta and epsilon are
-       read back between passes every 10 frames.
+       read back between passes every 10 frames. The right ear starts less
+       than a tick after the left, drawn from the test's seed, except at
+       +30 ppm, where it starts 2,770 cycles later so that the left ear's
+       packets reach the right ear within the jitter of its frame-end pass.
    * - ``test_bf_pair.agreement_no_loss``
      - a proposal applied on both ears on the same audio frame T
    * - ``test_bf_pair.agreement_after_loss``
@@ -589,12 +592,12 @@ checker message.
      - 15 of 15
      - worst pass 153 cycles, LOCKED at tick 593 in ``link_lock``
    * - ``test_bf_pair``
-     - 12 of 12
+     - 13 of 13
      - LOCKED 97.0 frames after the first packet at +250 ppm and ACQ_COUNT
-       96. In ``sync_after_lock`` every ear locked 161.0 to 162.1 frames
+       96. In ``sync_after_lock`` every ear locked 162.0 to 163.1 frames
        after its first packet, and the alignment error over the 100 frames
-       after LOCKED was 0.047 to 0.056 tick RMS and 0.094 to 0.128 tick
-       peak, at 124 to 138 CPU-seconds a draw. Both ears applied the
+       after LOCKED was 0.049 to 0.055 tick RMS and 0.103 to 0.128 tick
+       peak, at 91 to 105 CPU-seconds a draw. Both ears applied the
        proposal on frame 21. After the fade the right ear applied 232
        cycles after the first packet through. Both staging buffers were full
        with a word offered in 44 cycles. Worst pass 155 cycles.
@@ -1635,7 +1638,7 @@ Known gaps
 - ``lock_rate_offset`` sets ACQ_COUNT 96 at +250 ppm and 4 at -250 ppm and
   logs the alignment error without holding it to the target.
   ``sync_after_lock`` holds the target on the RTL at the reset ACQ_COUNT over
-  the first 100 frames after LOCKED and to the end of the run, in three draws
+  the first 100 frames after LOCKED and to the end of the run, in four draws
   of one seed each. The spread of rate offsets and latencies rests on ``make
   bf-accuracy``. The RTL's theta is compared with the model every 10 frames
   and at the end, and the per-tick error is taken from the model's theta.
