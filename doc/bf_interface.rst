@@ -132,8 +132,8 @@ as zero and ignored on receipt.
        it sent before this one
    * - 3
      - bits 15:0 PREV_SEQ, the sequence number of that packet, bits 31:16
-       ECHO_SEQ, the packet that was the newest the sender had accepted
-       before its newest (see the specification, Offset and rate)
+       ECHO_SEQ, the packet that was newest before the newest accepted one
+       was accepted (see the specification, Offset and rate)
    * - 4
      - ECHO_RX_TIME, the sender's local time at the first beat of packet
        ECHO_SEQ

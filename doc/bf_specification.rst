@@ -180,6 +180,17 @@ depends on its own jitter. An echo of the newest would then favour early
 arrivals whenever packets reach the peer near that pass, and b would be
 biased short for hundreds of frames. The packet before the newest is chosen
 by the arrival of a later packet, so its own transit time is not selected.
+The echo record (the newest packet and the one before it) is cleared with
+the tables, and it is written with the RX table entry in step 4 of the
+packet processing.
+
+The echoed packet is older than the newest, so its TX entry must survive
+longer. Without loss the echo is at most six frames old at a one-way
+latency of 4 ms (two frames), and its entry is always found. At that latency
+the entry is still found when one frame is lost between the echoed packet
+and the packet after the newest, but with two lost (every other packet, for
+example) the lookup can miss, depending on the phase of the two ears. A
+lookup that misses gives no measurement, as a lost packet does.
 
 From an accepted packet P that is newer than every packet accepted before
 it, with PREV_VALID and ECHO_VALID set, the receiver looks up its RX table at
@@ -294,9 +305,9 @@ Link states
 
 Entering LOST counts LINK_LOSSES and sets IRQ_STATUS.LINK_LOST (and
 PEER_RESTART with RESTARTS for a restart). It clears SNAPPED, the jitter
-buffer, both timestamp tables, the last accepted sequence number and the
-restart candidate. epsilon and the agreement state are kept. Clearing
-LINK_EN does the same without counting, and the state is OFF.
+buffer, both timestamp tables, the echo record, the last accepted sequence
+number and the restart candidate. epsilon and the agreement state are kept.
+Clearing LINK_EN does the same without counting, and the state is OFF.
 
 The silence count counts the local frame starts (ticks with n mod 32 = 0)
 since the last accepted packet, and is cleared by an accepted packet and on
@@ -357,11 +368,13 @@ Otherwise, in order:
    accepted before it exactly when L takes its SEQ. LINK_TIMEOUT is at most
    255 frames, far below half the sequence space, so a fade ends in LOST,
    which clears L, before the serial comparison could fail.
-#. The measurement and the loop, then the RX table entry, for a packet that
-   is newer than every packet before it. The measurement's lookup of
-   ECHO_SEQ in the TX table also tells the agreement whether the packet
-   echoes a packet sent since this side's reset. When the measurement makes
-   the state LOST, the packet's later steps still run, after the clearing.
+#. The measurement and the loop, then the RX table entry and the echo
+   record, for a packet that is newer than every packet before it. The
+   measurement's lookup of ECHO_SEQ in the TX table also tells the
+   agreement whether the packet echoes a packet sent since this side's
+   reset. When the measurement makes
+   the state LOST, the packet's later steps still run, after the clearing,
+   so the packet is the newest of the echo record and no echo is held.
 #. The agreement fields of a packet that is newer than every packet before
    it (see the agreement rules), and the PEER register takes its epochs. Older packets are never used for
    agreement, so a side never takes an older view of its peer.
@@ -471,7 +484,18 @@ sent before this side's reset can still be in flight, and the peer may have
 adopted an epoch of this side's previous life after sending it. Only a packet
 that echoes one of this side's packets since its reset was sent after the
 peer heard the new life. The TX table is cleared at reset, so an echo that
-matches a valid entry of the table confirms.
+matches a valid entry of the table confirms. Sequence numbers of the new
+life can repeat those of the old one, and an old packet echoed by a peer
+that has not yet seen the restart then matches as well. The restart check
+does not catch a fresh life whose first packets are not newer than the last
+accepted one while the receiver is not SNAPPED, so such a false match can
+confirm and measure.
+
+Confirmation after a reset needs two of this side's packets accepted by the
+peer and the peer's next header. At 4 ms that takes about nine frame starts
+from the first packet sent, so a LINK_TIMEOUT of nine or less issues a held
+PROPOSE unconfirmed. A side whose LINK_TIMEOUT is 1 enters LOST at nearly
+every frame start, rarely holds an echo, and then the peer cannot snap.
 
 Adopting a peer packet
 ~~~~~~~~~~~~~~~~~~~~~~
