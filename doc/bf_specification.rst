@@ -492,9 +492,10 @@ accepted one while the receiver is not SNAPPED, so such a false match can
 confirm and measure.
 
 Confirmation after a reset needs two of this side's packets accepted by the
-peer and the peer's next header. At 4 ms that takes about nine frame starts
-from the first packet sent, so a LINK_TIMEOUT of nine or less issues a held
-PROPOSE unconfirmed. A side whose LINK_TIMEOUT is 1 enters LOST at nearly
+peer and the peer's next header. A peer that was LOCKED first drops two
+packets as restart candidates, so at 4 ms confirmation comes about nine
+frame starts after the first packet is sent, and a LINK_TIMEOUT of nine or
+less then issues a held PROPOSE unconfirmed. A side whose LINK_TIMEOUT is 1 enters LOST at nearly
 every frame start, rarely holds an echo, and then the peer cannot snap.
 
 Adopting a peer packet
