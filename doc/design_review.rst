@@ -397,7 +397,11 @@ losses, resets and wraps through the plan, and recomputed its budgets with
 short simulations of the synchronization loop and of the two-ear scene. The
 plan was fixed as below before the RTL was written. B6 to B10 come from a
 later reading of the four-gear acquisition that worked cases through the
-specification and the interface notes alone.
+specification and the interface notes alone. B11 is the echo bias that the
+echo of the packet before the newest mends, B12 a steady offset that the
+synchronization sweep showed, and B13 to B17 come from a reading of the
+changed specification and interface alone that worked resets, LOST, loss,
+reordering and the agreement through the echo rule.
 
 .. list-table::
    :header-rows: 1
@@ -483,10 +487,16 @@ specification and the interface notes alone.
        of 500 seeds at +250 ppm and 4 ms (up to 0.178) and on 31 of 500 at
        0 ppm and 0.5 ms, with a median near 0.06.
      - high
-     - No gain change is proposed, because narrower tracking gains slow
-       gear 3 against the 256-frame lock budget. The target is measured
-       over a seed sweep and its miss rate reported.
-     - open, needs a seed sweep of the synchronization target on the model
+     - No gain change is made, because narrower tracking gains slow gear 3
+       against the 256-frame lock budget. With 0.41 tick of noise per
+       measurement and one measurement per frame, the error of a
+       least-squares line at its newest point has a standard deviation of
+       about 2 x 0.41 / sqrt(N), 0.065 tick at N = 160, so no loop that
+       averages this measurement meets the target in every case. An
+       estimator that uses the bound of the jitter, or more measurements per
+       frame, would change the measurement and the packet, and is not made.
+     - open, the share of missed cases is reported by ``make
+       bf-sync-sweep``
    * - B7
      - Loop settings are sampled when they are used, but no step of a pass
        has a cycle. With ACQ_COUNT 160 and m = 79, a write of ACQ_COUNT 158
@@ -540,6 +550,83 @@ specification and the interface notes alone.
      - The specification says the gains step toward (KP, KI) and narrow
        when KP_ACQ <= KP and KI_ACQ <= KI, and that the half at the
        tracking gains holds while ACQ_COUNT is unchanged since the snap.
+     - wording
+   * - B11
+     - The peer echoed its newest accepted packet. At -198 ppm and 2.34 ms
+       with the right ear 0.93 tick after the left, the right ear's packets
+       reach the left ear within the jitter of its frame-end pass, so the
+       early ones are echoed and the late ones are not. The right ear's b is
+       then short on average, and its theta is offset by more than the 0.1
+       tick target for hundreds of frames.
+     - high
+     - A header echoes the packet that was newest before the newest
+       accepted one. Which packet that is depends on a later packet's
+       arrival, not on the echoed packet's own.
+     - ``make bf-accuracy`` (the four draws with their own phase and link
+       seed), ``test_bf_pair.sync_after_lock`` at +30 ppm and 2.64 ms, the
+       sync checker (``a_echo_before_newest``) and the independent TX check
+       of ``test_bf_top``
+   * - B12
+     - The loop compares theta_meas, which measures theta at the middle of
+       two transits about the latency and a frame ago, with theta now. At a
+       rate offset theta therefore lags by the rate times that age. Without
+       jitter the pair model keeps a steady error of about 0.027 tick at
+       +-250 ppm and 4 ms and 0.012 tick at 0.5 ms.
+     - medium
+     - Proposed: add epsilon times the age of the measurement, known from
+       the local timestamps, to theta_meas. Not made. The offset adds to
+       the wander of B6 at the corners.
+     - open, ``make bf-sync-sweep`` reports the steady error of the four
+       corners
+   * - B13
+     - When a measurement makes the state LOST, the packet's later steps
+       still run. The specification did not say whether the echo record
+       follows the last accepted sequence number, which LOST clears, or the
+       RX table entry, which is written after the clearing. The two readings
+       differ in words 0, 3 and 4 of the next header.
+     - medium
+     - The echo record is written with the RX table entry in step 4, after
+       the clearing, so the packet is the newest and no echo is held. This
+       is what the model and the design do.
+     - wording; the TX words are compared with the model in every BF
+       top-level test
+   * - B14
+     - The TX table has 8 entries and the echo is a frame older than
+       before. At 4 ms with every other packet of one direction lost, a
+       lookup can find its entry overwritten by a newer packet of the same
+       low sequence bits, so the measurement and the confirmation of that
+       packet are lost at some phases of the two ears.
+     - low
+     - The specification states the reach of the table. A 16-entry table
+       was not adopted, because loss of every other packet already halves
+       the measurements.
+     - wording
+   * - B15
+     - Sequence numbers of a new life can repeat those of the old one. A
+       side that resets and restarts its frame count below the peer's last
+       accepted number, while the peer is not SNAPPED, is not caught by the
+       restart check, and the peer's echo of an old packet matches a new TX
+       entry. The side is confirmed early and measures b against the wrong
+       packet, and the snap is off by frames. The rule before the echo
+       change had the same fault.
+     - medium
+     - Stated in the specification. Proposed: make a FRESH packet far
+       behind the last accepted one a restart candidate. Not made.
+     - open
+   * - B16
+     - Confirmation needs two of this side's packets at the peer. After a
+       reset, at 4 ms and with a peer that was LOCKED, it comes about nine
+       frame starts after the first packet, so a LINK_TIMEOUT of nine or
+       less issues a held PROPOSE unconfirmed.
+     - low
+     - Stated in the specification. The reset LINK_TIMEOUT is 32.
+     - wording
+   * - B17
+     - With LINK_TIMEOUT 1 a side enters LOST at nearly every frame start
+       and rarely holds two accepted packets, so its headers carry no echo
+       and the peer cannot snap either.
+     - low
+     - Stated in the specification. No lower bound is enforced.
      - wording
 
 The review also found that a pass needs two products per adaptive tap, so
