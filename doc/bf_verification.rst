@@ -595,21 +595,21 @@ checker message.
      -
    * - ``test_bf_top``
      - 15 of 15
-     - worst pass 153 cycles, LOCKED at tick 593 in ``link_lock``
+     - worst pass 153 cycles, LOCKED at tick 624 in ``link_lock``
    * - ``test_bf_pair``
      - 13 of 13
-     - LOCKED 97.0 frames after the first packet at +250 ppm and ACQ_COUNT
+     - LOCKED 98.1 frames after the first packet at +250 ppm and ACQ_COUNT
        96. In ``sync_after_lock`` every ear locked 162.0 to 163.1 frames
        after its first packet, and the alignment error over the 100 frames
        after LOCKED was 0.049 to 0.055 tick RMS and 0.103 to 0.128 tick
-       peak, at 91 to 105 CPU-seconds a draw. Both ears applied the
-       proposal on frame 21. After the fade the right ear applied 232
+       peak, at 91 to 108 CPU-seconds a draw. Both ears applied the
+       proposal on frame 22. After the fade the right ear applied 246
        cycles after the first packet through. Both staging buffers were full
        with a word offered in 44 cycles. Worst pass 155 cycles.
    * - ``test_bf_review``
      - 11 of 11
      - B2 changed no sample of 1,250, with 2 refills and nothing concealed.
-       B5 gave 0.009 tick RMS and 0.021 tick peak over 721 locked ticks,
+       B5 gave 0.015 tick RMS and 0.038 tick peak over 721 locked ticks,
        with 2 outliers.
    * - ``test_bf_corners``
      - 10 of 10
