@@ -531,10 +531,10 @@ reordering and the agreement through the echo rule.
    * - B9
      - The lock target counts from the first packet without saying which.
        The left enables the link at frame 0 and the right at frame 100. At
-       4 ms the left accepts its first packet near frame 103, snaps a frame
-       later and locks near frame 264 at the reset ACQ_COUNT, which is about
-       161 frames after the first packet it accepted but 263 after its own
-       first packet.
+       4 ms the left accepts its first packet near frame 103, snaps two
+       frames later and locks near frame 266 at the reset ACQ_COUNT, which is
+       about 163 frames after the first packet it accepted but 265 after its
+       own first packet.
      - low
      - The target names the first packet that the instance accepts. The
        figure is unchanged.
