@@ -1694,7 +1694,7 @@ above.
      - 164.1
 
 The synchronization runs use one link seed each and silent microphones, and
-they run at the real tick period, not at the 300 cycles a tick of the pair
+they run at the real tick period, not at the 260 cycles a tick of the pair
 bench. The sweep spreads the link seed, the rate, the latency and the phase
 of the two ears. The loss runs drop one packet in one direction only (right
 to left).
@@ -1706,7 +1706,7 @@ CI cost
 top-level modules. The model tests run in ``make test-model``, the 30 mutant
 rows in ``make mutants``, and ``make model``, ``make bf-sync-sweep`` and
 ``make bf-synth`` stay outside CI. The figures below come from the
-``.ci/run`` of adba15f on eight cores (the verification notes of
+``.ci/run`` of dd5ff14 on eight cores (the verification notes of
 Lintel-ATTN, CI time, give the whole run).
 ``make bf-accuracy`` and the model tests run inside ``make test`` and
 ``make test-model``, which log no time of their own, so their figures come
@@ -1721,23 +1721,23 @@ test files.
      - Wall s
      - CPU s
    * - ``make test-bf-pair-test_bf_pair``
-     - 453
-     - 452
+     - 514
+     - 497
    * - ``make test-bf-pair-test_bf_review``
-     - 244
-     - 243
+     - 235
+     - 222
    * - ``make test-bf-pair-test_bf_corners``
-     - 91
-     - 91
+     - 93
+     - 76
    * - ``make test-bf-top-test_bf_top``
-     - 58
-     - 58
+     - 72
+     - 51
    * - ``make test-bf-unit-jbuf``
-     - 13
-     - 13
+     - 15
+     - 9
    * - ``make test-bf-unit-lane``
-     - 5
-     - 4
+     - 6
+     - 3
    * - ``make bf-accuracy`` (separate run, two processes)
      - 16 to 19
      - 33 to 38
@@ -1746,7 +1746,7 @@ test files.
      - about 10
 
 The 30 mutant rows of Lintel-BF each run one test, most of them under a
-minute. The top-level modules and benches take 861 CPU-seconds of that run.
+minute. The top-level modules and benches take 858 CPU-seconds of that run.
 
 Known gaps
 ----------

@@ -1216,14 +1216,12 @@ its 30 mutant rows, model tests and accuracy run most of the rest of about
 more than the 80 min 19 s above, an estimate from these CPU seconds and not a
 measured run.
 
-On every core of the machine, ``.ci/run`` on a clean clone of 17cb4f4 with an
-empty HOME passed in 894 s (14 min 54 s) with 4,747 CPU-seconds on an
-otherwise idle machine: ``make test`` 3,275, ``make coverage`` 764, ``make
-mutants`` 567 (every proof reused), ``make formal`` 138, lint 3.5 and
-elaboration 0.3. ``test_bf_pair`` (425 CPU-seconds) started late in the run
-and was the last target to end. An earlier run on adba15f took 1,057 s with
-5,897 CPU-seconds while a ``make -j4 regress-attn regress-afc`` (passed)
-shared its last seven minutes.
+On every core of the machine, ``.ci/run`` on a clean clone of dd5ff14 with an
+empty HOME passed in 1,234 s (20 min 34 s) with 4,938 CPU-seconds, while
+the Murphi models ran on three of the eight cores: ``make test`` 3,393,
+``make coverage`` 792, ``make mutants`` 607 (every proof reused), ``make
+formal`` 139, lint 4.3 and elaboration 0.4. ``make test`` was the last
+target to end, at 1,232 s of wall time.
 
 .. list-table:: Two-core ``.ci/run``, per make target
    :header-rows: 1
