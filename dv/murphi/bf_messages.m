@@ -49,9 +49,10 @@ type
     has_pending: boolean;
     pending: Pending;
     fresh: boolean;                           -- active is still the reset value
-    echo: boolean;                            -- took a packet of the peer's current life
+    newest: boolean;                          -- newest packet taken is in the peer's TX table
+    echo: boolean;                            -- so was the newest before it
     confirmed: boolean;                       -- took a packet that echoes this side's current life
-    held: boolean;                            -- PROPOSE waiting for the first peer packet
+    held: boolean;                            -- PROPOSE waiting for confirmation
     held_setting: Setting;
     peer_counter: 0..COUNTERS-1;              -- newest counter the peer last reported
     synced: boolean;                          -- offset to the peer known
@@ -69,6 +70,7 @@ type
     has_pending: boolean;
     pending: Pending;
     after_event: boolean;                     -- ghost, sent with no pending after the last proposal or reset
+    recorded: boolean;                        -- still in the sender's TX table
   end;
 
   Link: record
@@ -190,10 +192,32 @@ begin
   endif;
 end;
 
--- Forget the blind mark of an epoch that nothing holds any more.
+-- Forget what nothing reads any more, so that such states are not told apart.
+-- Once a side has made its last PROPOSE and holds none, nothing reads its
+-- confirmation or peer counter, and while a side is confirmed nothing reads the
+-- echo flags that point at it. A side stays confirmed until its own reset, which clears those flags.
 procedure tidy();
 var used: boolean;
 begin
+  for s: Side do
+    if proposals[s] = PROPOSE_LIMIT & !sides[s].held then
+      sides[s].confirmed := true;
+      sides[s].peer_counter := 0;
+    endif;
+    if sides[s].confirmed then
+      sides[1 - s].newest := false;
+      sides[1 - s].echo := false;
+      for i: Slot do
+        if i < links[s].count then
+          links[s].packets[i].echo := false;
+        endif;
+        if i < links[1 - s].count then
+          links[1 - s].packets[i].recorded := true;
+        endif;
+      endfor;
+    endif;
+  endfor;
+
   for e: Epoch do
     if blind[e] then
       used := false;
@@ -349,6 +373,14 @@ begin
 end;
 
 -- RECEIVE
+-- A header echoes the packet that was newest before the newest, so the peer is
+-- echoed from the second newer packet that its TX table still holds.
+procedure take_newer(s: Side; p: Packet);
+begin
+  sides[s].echo := sides[s].newest;
+  sides[s].newest := p.recorded;
+end;
+
 procedure receive(s: Side; p: Packet);
 var expected: Frame;
 var in_window: boolean;
@@ -368,7 +400,7 @@ begin
     sides[s].suspect := false;
     peer_reset[s] := false;
     heard[s] := true;
-    sides[s].echo := true;
+    take_newer(s, p);
     if p.after_event then passed[s] := true; endif;
     adopt(s, p);
     return;
@@ -392,6 +424,20 @@ begin
       undefine sides[s].last_sequence;
       sides[s].nonfresh_seen := false;
       sides[s].suspect := false;
+      sides[s].newest := false;
+      sides[s].echo := false;
+
+      -- LOST clears the TX table, so no echo of an earlier packet matches.
+      sides[1 - s].newest := false;
+      sides[1 - s].echo := false;
+      for i: Slot do
+        if i < links[1 - s].count then
+          links[1 - s].packets[i].recorded := false;
+        endif;
+        if i < links[s].count then
+          links[s].packets[i].echo := false;
+        endif;
+      endfor;
     else
       sides[s].suspect := true;
     endif;
@@ -403,7 +449,7 @@ begin
     sides[s].last_sequence := p.sequence;
     if !p.fresh then sides[s].nonfresh_seen := true; endif;
     heard[s] := true;
-    sides[s].echo := true;
+    take_newer(s, p);
     if p.after_event then passed[s] := true; endif;
     adopt(s, p);
   endif;
@@ -436,6 +482,7 @@ begin
       undefine p.pending;
     endif;
     p.after_event := !sides[s].has_pending;
+    p.recorded := true;
     links[r].packets[links[r].count] := p;
     links[r].count := links[r].count + 1;
   else
@@ -450,6 +497,7 @@ begin
   sides[s].has_pending := false;
   undefine sides[s].pending;
   sides[s].fresh := true;
+  sides[s].newest := false;
   sides[s].echo := false;
   sides[s].confirmed := false;
   sides[s].held := false;
@@ -474,6 +522,7 @@ begin
     if running then
       sides[s].active.epoch := RUNNING_EPOCH;
       sides[s].fresh := false;
+      sides[s].newest := true;
       sides[s].echo := true;
       sides[s].confirmed := true;
       sides[s].synced := true;
@@ -496,6 +545,7 @@ begin
   for s: Side do
     proposals[s] := 0;
   endfor;
+  tidy();
 end;
 
 -- FRAME TICK
@@ -582,6 +632,7 @@ ruleset s: Side; setting: Setting do
     else
       issue(s, setting, false);
     endif;
+    tidy();
   end;
 endruleset;
 
@@ -607,6 +658,7 @@ ruleset s: Side; jump: boolean do
   begin
     resets := resets + 1;
     reset_side(s);
+    sides[1 - s].newest := false;
     sides[1 - s].echo := false;
     for i: Slot do
       if i < links[s].count then
@@ -626,6 +678,12 @@ ruleset s: Side; jump: boolean do
 endruleset;
 
 -- PROPERTIES
+-- tidy() relies on this when it forgets echo flags.
+invariant "held only while unconfirmed"
+  forall s: Side do
+    sides[s].held -> !sides[s].confirmed
+  end;
+
 invariant "pending newer than active"
   forall s: Side do
     sides[s].has_pending -> newer(sides[s].pending.epoch, sides[s].active.epoch)
