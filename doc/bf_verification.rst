@@ -745,6 +745,31 @@ counters is a quarter of the space, as 2^13 is of the 15-bit counter.
      - at most 1 in a trace, of the side the run names, with the frame
        count lined up or moved by half the sequence space
 
+The echo fields are modelled by two flags of each side. The first is set
+when the newest packet the side has taken is one that the peer's TX table
+still holds, and the second when the packet that was newest before it was
+one too. When a side takes a packet that is newer than every packet before
+it, the second flag takes the value of the first, and the first is then set
+if the peer's TX table holds the packet. Every packet carries the second
+flag of its sender, and a packet with the flag set confirms its receiver.
+The reset or LOST of a side clears its own flags. It also clears the
+peer's flags and the flag of every packet in flight to the side, because
+the side's TX table is cleared, and a packet that the side sent before its
+LOST is no longer held in that table. A side is therefore confirmed only by
+a packet that the peer sent after taking two newer packets of the side's
+current life.
+
+Each run forgets values that nothing reads any more, so that states which
+differ only in them are merged. Once a side has made its last PROPOSE
+write and holds no PROPOSE, its confirmation and peer counter are never
+read, and while a side is confirmed, the flags that could confirm it are
+never read. A side stays
+confirmed until its own reset, which clears those flags. The forgetting
+leaves out no trace. It relies on a PROPOSE being held only while its side
+is unconfirmed, and every run checks that as an invariant. Without the
+forgetting, RUN 11 explores 4.2 million states instead of 1.9 million, and
+the largest runs reach the limit.
+
 What every run leaves out:
 
 - Reordering and duplication, because one packet in flight each way allows
@@ -778,8 +803,8 @@ What every run leaves out:
      - either
      - either
      - any
-     - 4,628,928
-     - 200 s
+     - 3,354,157
+     - 153 s
      - no error, no deadlock
    * - 1
      - agreed on epoch 15
@@ -787,8 +812,8 @@ What every run leaves out:
      - either
      - either
      - any
-     - 4,877,534
-     - 207 s
+     - 3,473,893
+     - 164 s
      - no error, no deadlock
    * - 2
      - agreed on epoch 15
@@ -796,8 +821,8 @@ What every run leaves out:
      -
      - either
      -
-     - 357,390
-     - 16 s
+     - 257,256
+     - 11 s
      - no error, no deadlock
    * - 3
      - out of reset
@@ -805,8 +830,8 @@ What every run leaves out:
      - lined up
      - right
      - none
-     - 4,565,405
-     - 183 s
+     - 4,629,946
+     - 184 s
      - no error, no deadlock
    * - 4
      - out of reset
@@ -814,8 +839,8 @@ What every run leaves out:
      - lined up
      - left
      - any
-     - 5,620,301
-     - 222 s
+     - 5,427,630
+     - 215 s
      - no error, no deadlock
    * - 5
      - out of reset
@@ -823,8 +848,8 @@ What every run leaves out:
      - moved
      - right
      - any
-     - 5,441,519
-     - 233 s
+     - 5,648,363
+     - 235 s
      - no error, no deadlock
    * - 6
      - out of reset
@@ -832,8 +857,8 @@ What every run leaves out:
      - moved
      - left
      - any
-     - 4,753,955
-     - 197 s
+     - 4,955,836
+     - 202 s
      - no error, no deadlock
    * - 7
      - out of reset
@@ -841,8 +866,8 @@ What every run leaves out:
      - lined up
      - right
      - none
-     - 4,456,561
-     - 173 s
+     - 4,651,282
+     - 188 s
      - no error, no deadlock
    * - 8
      - out of reset
@@ -850,8 +875,8 @@ What every run leaves out:
      - lined up
      - left
      - none
-     - 4,443,085
-     - 172 s
+     - 4,534,604
+     - 183 s
      - no error, no deadlock
    * - 9
      - out of reset
@@ -859,8 +884,8 @@ What every run leaves out:
      - moved
      - right
      - any
-     - 5,200,925
-     - 219 s
+     - 5,302,208
+     - 217 s
      - no error, no deadlock
    * - 10
      - out of reset
@@ -868,8 +893,8 @@ What every run leaves out:
      - moved
      - left
      - any
-     - 5,562,221
-     - 219 s
+     - 5,745,501
+     - 245 s
      - no error, no deadlock
    * - 11
      - out of reset
@@ -877,8 +902,8 @@ What every run leaves out:
      -
      - either
      -
-     - 1,703,023
-     - 66 s
+     - 1,853,073
+     - 75 s
      - no error, no deadlock
    * - 12
      - out of reset
@@ -886,8 +911,8 @@ What every run leaves out:
      - lined up
      - right
      - one
-     - 3,143,549
-     - 127 s
+     - 3,207,261
+     - 132 s
      - no error, no deadlock
    * - 13
      - out of reset
@@ -895,8 +920,8 @@ What every run leaves out:
      - lined up
      - right
      - two
-     - 2,709,093
-     - 118 s
+     - 2,908,631
+     - 130 s
      - no error, no deadlock
    * - 14
      - out of reset
@@ -904,8 +929,8 @@ What every run leaves out:
      - lined up
      - right
      - one
-     - 4,628,573
-     - 179 s
+     - 4,578,617
+     - 188 s
      - no error, no deadlock
    * - 15
      - out of reset
@@ -913,8 +938,8 @@ What every run leaves out:
      - lined up
      - right
      - two
-     - 2,912,235
-     - 119 s
+     - 3,101,673
+     - 135 s
      - no error, no deadlock
    * - 16
      - out of reset
@@ -922,8 +947,8 @@ What every run leaves out:
      - lined up
      - left
      - one
-     - 3,107,403
-     - 119 s
+     - 3,175,193
+     - 131 s
      - no error, no deadlock
    * - 17
      - out of reset
@@ -931,16 +956,17 @@ What every run leaves out:
      - lined up
      - left
      - two
-     - 2,927,055
-     - 127 s
+     - 3,080,635
+     - 134 s
      - no error, no deadlock
 
-The states and CPU times are those of one ``make model`` run, made with six
-runs at once on cores shared with other jobs. RUN 3, 7 and 8 each came within
-30 s of the limit, and RUN 7 reached it once through the script, so each is
-cut by the number of PROPOSE writes made before the reset. RUN 3, 7 and 8 now
-hold the reset before any PROPOSE, and RUN 12 to 17 the reset after one or
-after both. A trace without a reset lies in all three parts.
+The states and CPU times are those of one ``make model`` run, made with three
+runs at once on cores shared with other jobs. The figures of the pipeline
+model below come from the same run. RUN 3, 7 and 8 are cut by the number of
+PROPOSE writes made before the reset, to keep each part well within the
+limit. RUN 3, 7 and 8 hold the reset before any PROPOSE, and RUN 12 to 17 the
+reset after one or after both. A trace without a reset lies in all three
+parts.
 
 A trace has at most one reset, so splitting the runs by the side that
 resets, the fresh start also by the frame count after the reset, and RUN 3, 7
@@ -979,7 +1005,7 @@ therefore make no rule change.
 
 As a control, RUN 0 with 2-bit counters (a running-ahead limit of 1 and a
 running start on epoch 7) fails "ears agree after a packet each way" with
-the same 18 steps after 1,986,379 states, so the cut keeps the trace and
+the same 18 steps after 1,670,812 states, so the cut keeps the trace and
 only the width removes it.
 
 The drop of left's proposal without PROPOSAL_LOST in the 2-bit trace follows
@@ -1081,39 +1107,39 @@ The split leaves out these traces of the agreement half:
      - unconfirmed
      - word 0, until confirmed
      - 2,249,488
-     - 233 s
+     - 179 s
      - no error, no deadlock
    * - 4
      - agreement fields
      - unconfirmed
      - word 1, until confirmed, none refused
      - 2,349,639
-     - 233 s
+     - 179 s
      - no error, no deadlock
    * - 2
      - agreement fields
      - confirmed
      - word 0
      - 836,550
-     - 105 s
+     - 86 s
      - no error, no deadlock
    * - 3
      - agreement fields
      - confirmed
      - word 1
      - 1,351,374
-     - 173 s
+     - 136 s
      - no error, no deadlock
    * - 1
      - a payload frame
      - unconfirmed
      - either word
      - 1,193,940
-     - 105 s
+     - 93 s
      - no error, no deadlock
 
-RUN 0 and 4 end within 40 s of the limit, so they are the first to split
-further if a run through the script reaches it.
+RUN 0 and 4 are the largest, so they are the first to split further if a
+run through the script reaches the limit.
 
 The model leaves out the peer active of a packet (its rules are checked by
 the messages model), the snap and the buffer clear at LOST, the late and
