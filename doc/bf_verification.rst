@@ -1789,13 +1789,14 @@ Known gaps
   that condition.
 - The far ear misses the 0.5 dB match to float64 by 0.7 dB.
 - The alignment target is missed in a share of the cases within the
-  specified conditions. At the reset gains the tracking loop wanders under
-  +-1 tick of jitter, and over the 288 cases of ``make bf-sync-sweep`` the
-  RMS over the first 100 frames after LOCKED misses 0.1 tick in 47 of 576
-  ear figures and some span from LOCKED misses in 75, by up to 0.061 tick.
-  In ``make bf-accuracy`` 16 of the 96 RMS figures miss, by 0.001 to 0.038
-  tick. The gear shift does not change that floor, and the loop gains are
-  not changed.
+  specified conditions, and the design cannot meet it in every case (design
+  review B6). The tracking loop wanders under +-1 tick of jitter, and over
+  the 288 cases of ``make bf-sync-sweep`` the RMS over the first 100 frames
+  after LOCKED misses 0.1 tick in 47 of 576 ear figures and some span from
+  LOCKED misses in 75, by up to 0.061 tick. In ``make bf-accuracy`` 16 of
+  the 96 RMS figures miss, by 0.001 to 0.038 tick. The steady lag of the
+  measurement's age (design review B12) adds up to 0.028 tick at the
+  corners.
 - ``lock_rate_offset`` sets ACQ_COUNT 96 at +250 ppm and 4 at -250 ppm and
   logs the alignment error without holding it to the target.
   ``sync_after_lock`` holds the target on the RTL at the reset ACQ_COUNT over
@@ -1807,8 +1808,9 @@ Known gaps
 - The top-level tests tick every 260 cycles, not every 33,312, so the
   fraction of the local time and the timestamps are exercised at a coarse
   grain in the RTL. The model-level runs use the real period.
-- The messages model does not finish within its time limit, and smaller
-  configurations fail "ears agree after a packet each way". The pipeline
+- The messages model is checked in 18 runs, because one run of the whole
+  configuration does not finish within its time limit, and at 2-bit
+  counters it fails "ears agree after a packet each way". The pipeline
   model checks a commit order and counting that the RTL does not use. No
   model checks liveness, packets of a previous life or false echo matches.
 - The lane and jitter-buffer benches do not read the simulator log, so a
