@@ -812,7 +812,7 @@ What every run leaves out:
      - either
      - any
      - 3,354,157
-     - 153 s
+     - 156 s
      - no error, no deadlock
    * - 1
      - agreed on epoch 15
@@ -821,7 +821,7 @@ What every run leaves out:
      - either
      - any
      - 3,473,893
-     - 164 s
+     - 159 s
      - no error, no deadlock
    * - 2
      - agreed on epoch 15
@@ -839,7 +839,7 @@ What every run leaves out:
      - right
      - none
      - 4,629,946
-     - 184 s
+     - 185 s
      - no error, no deadlock
    * - 4
      - out of reset
@@ -848,7 +848,7 @@ What every run leaves out:
      - left
      - any
      - 5,427,630
-     - 215 s
+     - 233 s
      - no error, no deadlock
    * - 5
      - out of reset
@@ -857,7 +857,7 @@ What every run leaves out:
      - right
      - any
      - 5,648,363
-     - 235 s
+     - 241 s
      - no error, no deadlock
    * - 6
      - out of reset
@@ -866,7 +866,7 @@ What every run leaves out:
      - left
      - any
      - 4,955,836
-     - 202 s
+     - 211 s
      - no error, no deadlock
    * - 7
      - out of reset
@@ -875,7 +875,7 @@ What every run leaves out:
      - right
      - none
      - 4,651,282
-     - 188 s
+     - 184 s
      - no error, no deadlock
    * - 8
      - out of reset
@@ -893,7 +893,7 @@ What every run leaves out:
      - right
      - any
      - 5,302,208
-     - 217 s
+     - 224 s
      - no error, no deadlock
    * - 10
      - out of reset
@@ -902,7 +902,7 @@ What every run leaves out:
      - left
      - any
      - 5,745,501
-     - 245 s
+     - 244 s
      - no error, no deadlock
    * - 11
      - out of reset
@@ -911,7 +911,7 @@ What every run leaves out:
      - either
      -
      - 1,853,073
-     - 75 s
+     - 70 s
      - no error, no deadlock
    * - 12
      - out of reset
@@ -920,7 +920,7 @@ What every run leaves out:
      - right
      - one
      - 3,207,261
-     - 132 s
+     - 130 s
      - no error, no deadlock
    * - 13
      - out of reset
@@ -929,7 +929,7 @@ What every run leaves out:
      - right
      - two
      - 2,908,631
-     - 130 s
+     - 124 s
      - no error, no deadlock
    * - 14
      - out of reset
@@ -938,7 +938,7 @@ What every run leaves out:
      - right
      - one
      - 4,578,617
-     - 188 s
+     - 175 s
      - no error, no deadlock
    * - 15
      - out of reset
@@ -947,7 +947,7 @@ What every run leaves out:
      - right
      - two
      - 3,101,673
-     - 135 s
+     - 127 s
      - no error, no deadlock
    * - 16
      - out of reset
@@ -956,7 +956,7 @@ What every run leaves out:
      - left
      - one
      - 3,175,193
-     - 131 s
+     - 123 s
      - no error, no deadlock
    * - 17
      - out of reset
@@ -965,10 +965,10 @@ What every run leaves out:
      - left
      - two
      - 3,080,635
-     - 134 s
+     - 126 s
      - no error, no deadlock
 
-The states and CPU times are those of one ``make model`` run, made with three
+The states and CPU times are those of one ``make model`` run, made with five
 runs at once on cores shared with other jobs. The figures of the pipeline
 model below come from the same run. RUN 3, 7 and 8 are cut by the number of
 PROPOSE writes made before the reset, to keep each part well within the
@@ -1115,21 +1115,21 @@ The split leaves out these traces of the agreement half:
      - unconfirmed
      - word 0, until confirmed
      - 2,249,488
-     - 179 s
+     - 188 s
      - no error, no deadlock
    * - 4
      - agreement fields
      - unconfirmed
      - word 1, until confirmed, none refused
      - 2,349,639
-     - 179 s
+     - 191 s
      - no error, no deadlock
    * - 2
      - agreement fields
      - confirmed
      - word 0
      - 836,550
-     - 86 s
+     - 79 s
      - no error, no deadlock
    * - 3
      - agreement fields
@@ -1143,7 +1143,7 @@ The split leaves out these traces of the agreement half:
      - unconfirmed
      - either word
      - 1,193,940
-     - 93 s
+     - 84 s
      - no error, no deadlock
 
 RUN 0 and 4 are the largest, so they are the first to split further if a

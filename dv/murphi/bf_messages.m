@@ -192,6 +192,18 @@ begin
   endif;
 end;
 
+-- Nothing that the peer holds or sends can confirm side s any more.
+procedure clear_echoes(s: Side);
+begin
+  sides[1 - s].newest := false;
+  sides[1 - s].echo := false;
+  for i: Slot do
+    if i < links[s].count then
+      links[s].packets[i].echo := false;
+    endif;
+  endfor;
+end;
+
 -- Forget what nothing reads any more, so that such states are not told apart.
 -- Once a side has made its last PROPOSE and holds none, nothing reads its
 -- confirmation or peer counter, and while a side is confirmed nothing reads the
@@ -205,12 +217,8 @@ begin
       sides[s].peer_counter := 0;
     endif;
     if sides[s].confirmed then
-      sides[1 - s].newest := false;
-      sides[1 - s].echo := false;
+      clear_echoes(s);
       for i: Slot do
-        if i < links[s].count then
-          links[s].packets[i].echo := false;
-        endif;
         if i < links[1 - s].count then
           links[1 - s].packets[i].recorded := true;
         endif;
@@ -428,14 +436,10 @@ begin
       sides[s].echo := false;
 
       -- LOST clears the TX table, so no echo of an earlier packet matches.
-      sides[1 - s].newest := false;
-      sides[1 - s].echo := false;
+      clear_echoes(s);
       for i: Slot do
         if i < links[1 - s].count then
           links[1 - s].packets[i].recorded := false;
-        endif;
-        if i < links[s].count then
-          links[s].packets[i].echo := false;
         endif;
       endfor;
     else
@@ -658,13 +662,7 @@ ruleset s: Side; jump: boolean do
   begin
     resets := resets + 1;
     reset_side(s);
-    sides[1 - s].newest := false;
-    sides[1 - s].echo := false;
-    for i: Slot do
-      if i < links[s].count then
-        links[s].packets[i].echo := false;
-      endif;
-    endfor;
+    clear_echoes(s);
     links[1 - s].count := 0;
     undefine links[1 - s].packets;
     peer_reset[1 - s] := true;
