@@ -85,8 +85,14 @@ def git(*args):
     return result.stdout if result.returncode == 0 else None
 
 
+def row_key(row):
+    """A row as drawn: its id, file and old text. A row put back on the line that took over its job
+    is a new key, so its line is followed from the commit that put it back."""
+    return row["id"], row["file"], row["old"]
+
+
 def draw_commits():
-    """The commit in which each row first entered the table."""
+    """The commit in which each row, as it stands, first entered the table."""
     log = git("log", "--reverse", "--format=%H", "--", TABLE_PATH)
     first = {}
     for commit in (log or "").split():
@@ -94,7 +100,7 @@ def draw_commits():
         if text is None:
             continue
         for row in csv.DictReader(io.StringIO(text)):
-            first.setdefault(row["id"], commit)
+            first.setdefault(row_key(row), commit)
     return first
 
 
@@ -427,6 +433,16 @@ def record_proof(row_id, digest):
         PROOF_RECORD.write_text(RECORD_HEADER + "".join(f"{i} {records[i][0]} {records[i][1]}\n" for i in order))
 
 
+BLOCKS = ("Lintel-ATTN", "Lintel-AFC", "Lintel-BF")
+
+
+def block_of(row):
+    """The block whose file list holds the row's file, by its prefix."""
+    stem = Path(row["file"]).stem
+    return "Lintel-BF" if stem.split("_")[1] == "bf" else \
+        "Lintel-AFC" if stem.split("_")[1] == "afc" else "Lintel-ATTN"
+
+
 def run_one(row, build, commit, baseline=False, rerun=False):
     target = build / f"{'b' if baseline else 'm'}{row['id']}"
     copy_tree(target)
@@ -510,7 +526,7 @@ def main():
     if args.baseline:
         rows = [r for r in rows if not r["test"].startswith(PROOFS)]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, build, commits.get(row["id"]), args.baseline,
+        results = list(pool.map(lambda row: run_one(row, build, commits.get(row_key(row)), args.baseline,
                                                           args.rerun_proofs), rows))
     if args.baseline:
         bad = [row["id"] for row, (result, _, _, _) in zip(rows, results) if result != "survived"]
@@ -519,20 +535,34 @@ def main():
     known = known_issues()
     failures = 0
     listed = 0
+    counts = {}
     for row, (result, caught, _, _) in zip(rows, results):
         if result == "killed" and caught != row.get("caught", caught):
             print(f"mutant {row['id']} caught by {caught}, the table says {row['caught'] or 'nothing'}")
-        if result in ("killed", "equivalent"):
-            continue
-        if result == "survived" and row["id"] in waived:
+        if result == "killed":
+            kind = "killed by the test alone" if caught == "test" else \
+                "killed by an assertion alone" if caught == "assertion" else "killed by the test and an assertion"
+        elif result == "equivalent":
+            kind = f"proved equivalent by {row['test'].partition(':')[0]}"
+        elif result == "survived" and row["id"] in waived:
             print(f"mutant {row['id']} survives and is waived: {waived[row['id']]}")
-            continue
-        if f"mutant.{row['id']}" in known:
+            kind = "waived"
+        elif f"mutant.{row['id']}" in known:
             print(f"KNOWN ISSUE: mutant {row['id']} {result}")
             listed += 1
-            continue
-        print(f"FAIL: mutant {row['id']} {result}")
-        failures += 1
+            kind = "open, listed as a known issue"
+        else:
+            print(f"FAIL: mutant {row['id']} {result}")
+            failures += 1
+            kind = "failed"
+        block = block_of(row)
+        counts.setdefault(block, {}).setdefault(kind, []).append(row["id"])
+    for block in sorted(counts, key=BLOCKS.index):
+        total = sum(len(ids) for ids in counts[block].values())
+        print(f"{block}: {total} rows")
+        for kind in sorted(counts[block]):
+            ids = counts[block][kind]
+            print(f"  {kind}: {len(ids)} ({', '.join(ids)})")
     by_assertion = sum(1 for result, caught, _, _ in results if result == "killed" and "assertion" in caught)
     alone = sum(1 for result, caught, _, _ in results if result == "killed" and caught == "assertion")
     busy = sum(seconds for _, _, seconds, _ in results)
