@@ -1,8 +1,9 @@
-# The mutated copy is read through the elaborator of synthesis. The slang front end types a
+# Both copies are read through the elaborator of synthesis. The slang front end types a
 # part-select of a named signed type (sample_t) as signed, so it would sign-extend the widened
 # operand, where the language, the simulator and synthesis extend it with zeros.
 [gold]
-read_slang -Wno-error=range-oob -Wno-error=index-oob gold/rtl/lntl_bf_pkg.sv gold/rtl/lntl_split_add.sv gold/rtl/lntl_bf_pass_step.sv --top lntl_bf_pass_step
+!gate/tools/elab_flat.sh lntl_bf_pass_step bf_pass_step_gold.v gold/rtl/lntl_bf_pkg.sv gold/rtl/lntl_split_add.sv gold/rtl/lntl_bf_pass_step.sv
+read_verilog bf_pass_step_gold.v
 prep -flatten -top lntl_bf_pass_step
 memory_map
 opt
