@@ -371,7 +371,7 @@ def prove(target, row):
 
 # PROOF REUSE
 RECORD_LOCK = threading.Lock()
-SOURCE = re.compile(r"(?<![\w/.])(?:gold/|gate/)?((?:rtl|dv)/[\w./-]+\.(?:sv|svh|v|f))\b")
+SOURCE = re.compile(r"(?<![\w/.])(?:gold/|gate/)?((?:rtl|dv|tools)/[\w./-]+\.(?:sv|svh|v|f|sh))\b")
 
 
 def read_paths(config):
