@@ -434,6 +434,7 @@ def record_proof(row_id, digest):
 
 
 BLOCKS = ("Lintel-ATTN", "Lintel-AFC", "Lintel-BF")
+ALWAYS_COUNTED = ("waived", "open, listed as a known issue", "failed")
 
 
 def block_of(row):
@@ -560,9 +561,9 @@ def main():
     for block in sorted(counts, key=BLOCKS.index):
         total = sum(len(ids) for ids in counts[block].values())
         print(f"{block}: {total} rows")
-        for kind in sorted(counts[block]):
-            ids = counts[block][kind]
-            print(f"  {kind}: {len(ids)} ({', '.join(ids)})")
+        for kind in sorted(set(counts[block]) | set(ALWAYS_COUNTED)):
+            ids = counts[block].get(kind, [])
+            print(f"  {kind}: {len(ids)}" + (f" ({', '.join(ids)})" if ids else ""))
     by_assertion = sum(1 for result, caught, _, _ in results if result == "killed" and "assertion" in caught)
     alone = sum(1 for result, caught, _, _ in results if result == "killed" and caught == "assertion")
     busy = sum(seconds for _, _, seconds, _ in results)
