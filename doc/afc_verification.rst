@@ -265,7 +265,7 @@ files that Lintel-ATTN's list already holds. These are deliberate test bugs,
 each applied to a copy. Each row names one test, the one that killed it in
 the least time of the tests that reach its line.
 
-- 25 rows are killed by tests. Rows 62 and 63 survived every earlier test and
+- 26 rows are killed by tests. Rows 62 and 63 survived every earlier test and
   are killed by ``test_afc_startup``, whose tests run ticks back to back from
   the end of the clear walk after a window write, and count snapshot
   intervals from reset.
@@ -275,16 +275,21 @@ the least time of the tests that reach its line.
   value it clamps to, and row 88 runs a channel loop one index past the end
   of its arrays. They are proved on their unit (``afc_csr.ys`` with a flat
   wrapper, ``afc_ctl_step.ys``).
-- Row 89 left the table because its line is gone. It set the reset value of
-  the sampled EN bit in the control unit's own copy of the settings' reset
-  values, and both the control unit and the register block now take those
-  values from one package constant. Its proof on a cut of the control unit
-  and the readers of the settings went with it.
+- Row 89 sets the reset value of the sampled EN bit. It was drawn on the
+  control unit's own copy of the settings' reset values and proved
+  equivalent there, on a cut of the control unit and the readers of the
+  settings. It left the table when the control unit and the register block
+  came to take those values from one package constant (``CfgReset``), and
+  is back with the same fault on that constant. There the fault also sets
+  the register block's reset value of EN, so it is wider than the drawn one,
+  and ``test_afc_top.registers`` kills it by the read of CTRL after reset.
+  The narrower fault has no line of its own any more, and its proof and
+  cut were removed with the line.
 - ``dsec`` on the whole AFC top (17,109 flops) ran 20 minutes without a
   verdict, on a planted fault that a CTRL read shows. Each proof method was
   checked once on a planted fault in a copy, which it reported not
   equivalent.
-- In 15 of the 25 kills a checker assertion failed together with the test
+- In 15 of the 26 kills a checker assertion failed together with the test
   (62 to 67, 71, 73, 74, 77 to 79, 81, 85 and 87). No AFC row is caught by an
   assertion alone. The ``caught`` column of the table holds this for every
   row, from the last full run.

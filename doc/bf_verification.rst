@@ -1725,6 +1725,64 @@ bench. The sweep spreads the link seed, the rate, the latency and the phase
 of the two ears. The loss runs drop one packet in one direction only (right
 to left).
 
+Mutants
+-------
+
+Rows 91 to 120 of ``dv/mutants/table.csv`` were drawn over ``rtl/lntl_bf.f``
+with ``draw.py 15 15 91`` and committed before any run. They are deliberate
+test bugs, each applied to a copy, and the rules of the runner and its
+proofs are those of Lintel-ATTN (verification notes, Mutants). Each row was
+first run against its whole module and then names the one test that killed
+it in the least time. 27 rows are killed, 12 of them also by a checker
+assertion. Rows 100 and 109 survived the first modules and are killed by
+``test_bf_top.peer_epoch_conflict``, written for them. The other three
+survived every BF module and are proved equivalent:
+
+- Row 111 widens the slice of the lane's rounded sum that is stored in the
+  16-bit result register, to 18 bits of a 28-bit sum, and the assignment
+  drops the two added bits. eqy proves it on a flat wrapper of the lane
+  (``bf_lane.eqy``), which brings every signal of the lane, history and
+  coefficient modports out as a port, with every input free and every output
+  compared, in 73 CPU-seconds. It was waived on that reading before.
+- Row 108 widens the first operand of the pass step unit's byte product to
+  10 bits. Every caller passes an 8-bit part-select, which the language, the
+  simulator and synthesis extend with zeros, so the product is unchanged.
+  The slang front end of Yosys types a part-select of a signal of a named
+  signed type (``sample_t``) as signed and sign-extends it, so its netlist of
+  the mutant really differs, which is why an earlier ``dsec`` run reported
+  the unit not equivalent. ``bf_pass_step.eqy`` therefore reads both copies
+  as the elaborator of synthesis writes them (``tools/elab_flat.sh``) and
+  proves every output equal, with every input free, in about 18
+  CPU-seconds.
+- Row 118 sets the reset value of the RX unit's flag for the older staging
+  buffer. The mutant is not equivalent at the RX unit's own ports. A packet
+  step that finds no buffer eligible loads the pick stage from the other
+  buffer, so eleven data outputs differ while their strobes are low (the
+  packet fields of the measurement port, the agreement port's peer fields,
+  the lost frame count and the jitter buffer's write data), from three
+  cycles after a reset followed by a one-word packet. It is therefore proved
+  on a cut that holds the RX unit and every unit that reads those outputs
+  (the jitter buffer, the sync unit, the agreement unit and the register
+  block), wired as in ``lntl_bf.sv``, by a miter under k-induction at depth
+  2 (``bf_rx_cut.sby``). Every other port of the cut is free and shared by
+  the two sides, and every output of the cut is compared in every cycle.
+  The invariant lets the flag differ only while both buffers are empty, the
+  pick-stage registers only in the idle and pick steps, and the eleven
+  outputs only without their strobes, and holds every register of the four
+  readers equal. The jitter buffer's banks are stand-ins whose read data is
+  a free value, assumed equal on both sides, while the miter proves their
+  enables equal and their addresses and write data equal with those enables.
+  The proof takes about 30 CPU-seconds. A first proof on the RX unit alone
+  had to compare the eleven outputs only with their strobes, and was
+  replaced by this one.
+
+Each of the three proofs reported a fault planted in a copy as not
+equivalent or undecided, which fails the row: a result slice shifted by one
+bit (111), the product turned into a sum and the operand sign-extended
+(108), and each of the four readers taking one of the eleven outputs
+without its strobe (118). For the sync unit's copy a bounded run also found
+the trace, four steps from reset. No BF row is waived.
+
 CI cost
 -------
 
@@ -1817,20 +1875,12 @@ Known gaps
   failed checker assertion there would be logged without failing the bench.
   When we ran both benches through their make targets, all twelve tests
   passed and the logs held no checker message.
-- No formal proof of any BF unit is written yet. The handshakes, FIFOs and
-  invariants are asserted in simulation only.
+- No formal proof of a property of any BF unit is written yet. The
+  handshakes, FIFOs and invariants are asserted in simulation only. The
+  equivalence proofs of the mutant rows compare two copies of a unit and
+  prove no property of it.
 - Line, branch and cover-point coverage of ``rtl/lntl_bf.f`` is not measured
   yet. The checkers hold cover points, but no run reports them.
-- Rows 91 to 120 of ``dv/mutants/table.csv`` were drawn over
-  ``rtl/lntl_bf.f`` with ``draw.py 15 15 91`` and committed before any run.
-  They are deliberate test bugs, each applied to a copy. Each row was first
-  run against its whole module, and then names the one test that killed it
-  in the least time. 27 are killed (12 of them also by a checker
-  assertion), row 111 is waived as equivalent by reasoning (the table's
-  second and last waiver), and rows 108 and 118 survive every BF module and
-  stand open in the known issues. Rows 100 and 109 survived the first
-  modules and are killed by ``test_bf_top.peer_epoch_conflict``, written for
-  them.
 - The coefficients are not read back through the window at the end of the
   top-level tests. They are compared only through z and the output, and
   directly in the lane bench.

@@ -354,22 +354,42 @@ fallback flag, offer and mask-command rules next to the order check.
 Mutants
 -------
 
-``dv/mutants/table.csv`` holds 87 deliberate test bugs, 58 of Lintel-ATTN
-and 29 of Lintel-AFC (rows 61 to 90, described in the AFC verification notes). Each is a one-line
-fault on an RTL line drawn with shuf by ``dv/mutants/draw.py``, which picks the
-fault from a fixed list of operators and files the line as control or datapath
-logic. The table keeps the drawn line, its old and new text and the test that
-catches it. A new draw only adds rows, and a line already in the table is never
-drawn again. A row leaves the table only when its copy does not build or its
-line is gone. Rows 40 and 54 left it when the pipelined softmax weight and the
-pipelined LNS8 output converter rewrote their lines, and row 89 when the AFC's
-settings reset values became one package constant. When the softmax was split
-into its units, rows 5 and 7 moved whole to ``lntl_smax_score.sv`` and rows 53
-and 58 to ``lntl_smax_quotient.sv``, and their rows now name those files and
-lines.
+``dv/mutants/table.csv`` holds 120 deliberate test bugs, 60 of Lintel-ATTN,
+30 of Lintel-AFC (rows 61 to 90, described in the AFC verification notes) and
+30 of Lintel-BF (rows 91 to 120, described in the BF verification notes). Each
+is a one-line fault on an RTL line drawn with shuf by ``dv/mutants/draw.py``,
+which picks the fault from a fixed list of operators and files the line as
+control or datapath logic. The table keeps the line, its old and new text and
+the test that catches it. A new draw only adds rows, and a line already in the
+table is never drawn again. A row leaves the table only when its copy does not
+build or its line is gone, and a row whose line was rewritten comes back with
+its drawn fault on the line that now does the same job.
 
-- Rows 1 to 30 came from the first draw, whose random source was the seed's
-  digits repeated. That source is not random, so the draw clustered (nine of
+- Rows 40 and 54 left the table when the pipelined softmax weight and the
+  pipelined LNS8 output converter rewrote their lines, and are back. Row 40
+  turns the ``||`` of the weight's zero test into ``&&`` on the line of
+  ``lntl_smax_weight.sv`` that now makes that test one register later, and
+  row 54 turns ``LeadW + 1`` into ``LeadW - 1`` in the cast of the whole part
+  of ``lntl_lns8_log.sv``. Their old and new texts differ from the drawn ones
+  only in the names of the registers that the pipelining added
+  (``counted_q``, ``weight_exp_q``, ``norm_lead_q``). The softmax bench and
+  the MAC bench kill them.
+- Row 89 left the table when the AFC's settings reset values became one
+  package constant, and is back on that constant (``en: 1'b0`` to ``en:
+  1'b1`` in ``CfgReset``). It was drawn on the control unit's own copy of
+  those values and was proved equivalent there. The constant now also sets
+  the register block's reset value, so the same fault on it is wider than
+  the drawn one. A read of CTRL after reset kills it. The narrower fault, on
+  the control unit's copy alone, has no line of its own any more.
+- When the softmax was split into its units, rows 5 and 7 moved whole to
+  ``lntl_smax_score.sv`` and rows 53 and 58 to ``lntl_smax_quotient.sv``, and
+  their rows name those files and lines.
+- No row was redrawn and no fault was rewritten. Each draw script, run again
+  at the commit that added its rows with the seed of that draw, gives the
+  rows as committed.
+
+- Rows 1 to 30 came from the first draw (seed 20261220), whose random source
+  was the seed's digits repeated. That source is not random, so the draw clustered (nine of
   its 15 datapath rows are in ``lntl_post_norm.sv``). The rows are kept as
   drawn.
 - Rows 31 to 60 came from ``draw.py 15 15 31``, which feeds shuf a SHAKE-256
@@ -381,10 +401,13 @@ lines.
 - Rows 61 to 90 came from ``draw.py 15 15 61 rtl/lntl_afc.f`` over the AFC's
   own files, leaving out those of ``rtl/lntl_attn.f``. They were committed
   before any of them ran.
+- Rows 91 to 120 came from ``draw.py 15 15 91`` over ``rtl/lntl_bf.f`` in the
+  same way.
 
 A mutant is applied to a copy of the whole project under ``$(BUILD)/mutants``,
-never to the product. The runner follows the drawn line through later commits
-and otherwise finds it by its text, nearest first. The test column names a make
+never to the product. The runner follows the row's line through the commits
+after the one that put the row in its present form, and otherwise finds it by
+its text, nearest first. The test column names a make
 target and one cocotb test of it. Where several tests reach the line, each of
 them was run against the mutant and the row names the one that killed it in
 the least time. That test must pass on the unmutated design, which
@@ -463,13 +486,28 @@ alone. Some rules of these proofs matter for reading them:
   mutant subtracts the burst length, and 256 beats is the same offset either
   way modulo a 4 KiB page, so the addresses part only after the last burst of
   a load, and the next load start writes the address before it is read.
+- The scrubber pulse proof (56) is a miter under k-induction (depth 1) on a
+  cut of the weight store and the sequencer, the only two units that the
+  top joins through the weight control link (``wmem_seq.sby``). Each side
+  holds both units, connected as in ``lntl_attn.sv``. Every other port of
+  the two units is a free input shared by the two sides, and all 50 outputs
+  of a side are compared in every cycle. Each RAM bank of the weight store
+  is replaced by a stand-in whose read data is a free value, assumed equal
+  on both sides, which is sound because the miter asserts the banks' inputs
+  equal in every cycle. The invariant lets the two pulses differ only in
+  reset and the cycle after it, and the two bypass requests only while
+  bypass is set, no load is active and the loader is idle. Every other
+  register of the two sides is equal. A first form of the bank stand-in
+  held its read data constant and gave a pass that did not hold, which a
+  look at the model found before the stand-in was mended.
 
-At most two survivors may be waived, each with its reason in
+Every row of the table is now killed or proved, and none is waived. At most
+two survivors may be waived, each with its reason in
 ``dv/mutants/waivers.txt``.
 
 A proof that passes is recorded in ``dv/mutants/proofs.txt`` with one SHA-256
 over its script and both copies (unmutated and mutated) of every file the
-script reads, file lists expanded. ``make mutants`` reuses a proof only when
+script reads or calls, file lists expanded. ``make mutants`` reuses a proof only when
 the hash of the present sources equals the recorded one, and reruns it when
 the hash differs or no record exists. The runner prints for every proof
 whether it was reused or rerun and why, and a rerun that passes updates the
@@ -477,61 +515,65 @@ record. A reused proof still counts as proved equivalent, and a row that
 a test kills is always run against its test. ``make mutants-proofs`` reruns
 every proof and writes the records, which are committed, so CI on a clean
 clone reuses them. The hash does not cover the versions of Yosys, eqy,
-SymbiYosys and ABC, so a change of those tools needs a ``make
-mutants-proofs`` run.
+SymbiYosys, ABC and the synthesis elaborator that the proof of row 108
+calls, so a change of those tools needs a ``make mutants-proofs`` run.
 
 Mutant results
 ~~~~~~~~~~~~~~
 
-The last full ``make mutants`` run, inside a local ``.ci/run`` on a clean
-clone of the final sources pinned to six cores, reported 87 rows passed, no
-known issue and no failure in 1,371 s of wall time, 4,061 s of runs and
-3,498 CPU-seconds. Row 5's ``dsec`` proof took 701 s there. Earlier runs under
-a load average of about 40, and one in a run pinned to two cores, stopped that
-proof at the former 20-minute wall-clock limit, which is why a proof is now
-limited by CPU time. The same runner with the earlier test column, in which
-eleven rows named several tests or a whole bench, took 3,863 CPU-seconds
-under load against 3,700 with the present one. The proofs take most of the
-time. The Lintel-ATTN rows ended as below.
+The last full run of the table, ``dv/mutants/run.py --jobs 3`` (the command
+of ``make mutants``) on the final sources, with every proof reused from its
+record, reported 120 rows passed, no known issue and no failure, in 219 s of
+wall time and 690 CPU-seconds, on a machine that other work shared. A run of
+the proofs alone, each from scratch (``dv/mutants/run.py --proofs
+--rerun-proofs --jobs 3``, the command of ``make mutants-proofs``), on the
+same sources proved all 18 in 356 s of wall time and 1,006 CPU-seconds, the
+longest row 5's ``dsec`` proof. The runner prints the outcome of every row
+and, at the end, the counts of each block:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 10 50
+   :widths: 40 12 12 12
 
    * - Outcome
-     - Rows
-     - Mutants
-   * - killed by the test in its row
-     - 41
-     - all others
-   * - killed by a test written or chosen after a first run let it survive
-     - 5
-     - 12, 26, 39 (``test_top_extremes``), 28
-       (``test_top_deadline_boundary``), 52 (``test_full_window`` of the KV
-       bench)
-   * - killed by a failed checker assertion alone
-     - 1
-     - 36
-   * - proved equivalent by eqy
-     - 6
-     - 17, 20, 21, 44, 46, 48
-   * - proved equivalent by a miter under k-induction
-     - 1
-     - 51
-   * - proved equivalent by ABC's ``dsec``
-     - 3
-     - 5, 53, 58 (softmax)
-   * - waived
-     - 1
-     - 56
-   * - removed, line gone
-     - 2
-     - 40, 54
-   * - no build
+     - Lintel-ATTN
+     - Lintel-AFC
+     - Lintel-BF
+   * - killed by the test alone
+     - 35
+     - 11
+     - 15
+   * - killed by the test and a checker assertion
+     - 13
+     - 15
+     - 12
+   * - killed by a checker assertion alone
+     - 1 (36)
      - 0
-     -
+     - 0
+   * - proved equivalent by eqy
+     - 6 (17, 20, 21, 44, 46, 48)
+     - 0
+     - 2 (108, 111)
+   * - proved equivalent by a miter under k-induction
+     - 2 (51, 56)
+     - 0
+     - 1 (118)
+   * - proved equivalent by ABC's ``dsec``
+     - 3 (5, 53, 58)
+     - 4 (80, 83, 84, 88)
+     - 0
+   * - waived, open, no build or line gone
+     - 0
+     - 0
+     - 0
 
-In 14 of the kills a checker assertion failed (1, 6, 7, 8, 10, 12, 15, 33,
+Among the Lintel-ATTN kills, rows 12, 26 and 39 (``test_top_extremes``), 28
+(``test_top_deadline_boundary``) and 52 (``test_full_window`` of the KV
+bench) are killed by tests written or chosen after a first run let them
+survive.
+
+In 14 of the Lintel-ATTN kills a checker assertion failed (1, 6, 7, 8, 10, 12, 15, 33,
 36, 38, 39, 41, 57 and 59), in all but one of them together with the test.
 Mutant 36 sets the host flush request in every cycle of a reset. It was
 waived as equivalent, because no register, page, mask or counter shows the
