@@ -5,7 +5,8 @@ module lntl_kv_pass_flat
     localparam int unsigned PageW = $clog2(KvPages),
     localparam int unsigned ClosedMax = WindowPages - 1,
     localparam int unsigned CountW = $clog2(WindowPages),
-    localparam int unsigned KeyOkCountW = $clog2(64 + 1)
+    localparam int unsigned KeyOkDepth = 128,
+    localparam int unsigned KeyOkCountW = $clog2(KeyOkDepth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -65,7 +66,8 @@ module lntl_kv_pass_flat
     logic [PageLineW-1:0] read_line;
 
     lntl_kv_pass #(
-        .IsValue(p == 1)
+        .IsValue(p == 1),
+        .KeyOkDepth(KeyOkDepth)
     ) u_pass (
         .clk_i                 (clk_i),
         .rst_ni                (rst_ni),
