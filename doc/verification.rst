@@ -472,10 +472,36 @@ alone. Some rules of these proofs matter for reading them:
   differs is compared after any reset.
 - The other partitions are proved by eqy's SAT induction (three steps) or by
   PDR, as each configuration sets.
+- Every wrapper and miter brings out every output of its unit or cut, and
+  every input is free unless a bullet below says otherwise.
+- The eqy and ``dsec`` proofs start both copies with every register at zero,
+  which is narrower than the random start of the simulations. The miters
+  under k-induction (51, 56, 118) prove their invariant from any state that
+  meets it, so their start does not matter.
 - The slang front end is told to accept out-of-range selects and indices as
-  warnings, because the simulator built and ran those mutants. The
-  out-of-range bits are free values in the proof.
-- The K and V player proof compares the RAM read address only with its read
+  warnings, because the simulator built and ran those mutants. An
+  out-of-range bit that is read comes out as x and the scripts' ``setundef
+  -zero`` makes it 0. A write with a constant out-of-range index into an
+  array held in flops lands on element 0 in the Yosys netlist, where the
+  simulator drops it. Rows 20 and 46 run a loop one index past its end and
+  are proved on that netlist. Row 20's extra write repeats the value that
+  element 0 already takes in the same cycle, so the verdict holds for the
+  simulator's reading too, and row 46's extra index is out of range in an
+  inner dimension, which the front end drops as the simulator does.
+- The slang front end also types a part-select of a signal of a named
+  signed type as signed, where the language, the simulator and synthesis
+  take it as unsigned (tools notes). ``lntl_smax_weight.sv``, read by the
+  softmax proofs (5, 53, 58), and ``lntl_bf_lane.sv``, read by the proof of
+  row 111, hold such a select that is extended. Those rows are equivalent
+  whatever those lines compute, because the mutated lines are elsewhere and
+  both copies read the same lines the same way. The proof of row 108, whose
+  own fault widens such a select, reads both copies through the elaborator
+  of synthesis instead, so it rests on that elaborator reading the unit as
+  the language does.
+- The register block's proof (21) compares PREADY one cycle late through a
+  register of the wrapper, which still compares every cycle of it.
+- The K and V player proof takes the players with the key flag depth of the
+  KV cache (128) and compares the RAM read address only with its read
   request, as the cache uses it. Its running flag, loaded flag and issue and
   advance strobes are left unmatched, so every partition that reads the loaded
   flag also holds the running flag that gates it. The partitions that hold
