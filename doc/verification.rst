@@ -488,16 +488,24 @@ alone. Some rules of these proofs matter for reading them:
   element 0 already takes in the same cycle, so the verdict holds for the
   simulator's reading too, and row 46's extra index is out of range in an
   inner dimension, which the front end drops as the simulator does.
-- The slang front end also types a part-select of a signal of a named
-  signed type as signed, where the language, the simulator and synthesis
-  take it as unsigned (tools notes). ``lntl_smax_weight.sv``, read by the
-  softmax proofs (5, 53, 58), and ``lntl_bf_lane.sv``, read by the proof of
-  row 111, hold such a select that is extended. Those rows are equivalent
-  whatever those lines compute, because the mutated lines are elsewhere and
-  both copies read the same lines the same way. The proof of row 108, whose
-  own fault widens such a select, reads both copies through the elaborator
-  of synthesis instead, so it rests on that elaborator reading the unit as
-  the language does.
+- The slang front end also types a select of a signal of a named signed
+  type as signed, where the language, the simulator, Verilator and
+  synthesis take it as unsigned (tools notes). Of the 74 such selects in
+  the RTL, a comparison of each unit's netlist against one with the select
+  wrapped in ``$unsigned`` found five that change the logic Yosys builds:
+  the coefficient rounding bit of the BF and AFC lanes, the carry of the AFC
+  lane's split accumulator, the low-part carry of the softmax weight
+  exponent, and the exponent-table index of ``lntl_post_norm``, which Yosys
+  reads as undefined for entries 4 and 6. The mutant proofs that read those
+  files (5, 17, 20, 53, 58 and 111) and the AFC lane tasks of ``make formal``
+  were run again on a copy with those selects wrapped, and each gave the
+  same verdict. The AFC tasks' models do not hold the affected logic, while
+  the mutant proofs were decided on different logic in the two readings.
+  The block-level comparison of the two readings did not build for
+  Lintel-ATTN, so its units rest on the unit-level comparison. The proof of
+  row 108, whose own fault widens such a select, reads both copies through
+  the elaborator of synthesis, so it rests on that elaborator reading the
+  unit as the language does.
 - The register block's proof (21) compares PREADY one cycle late through a
   register of the wrapper, which still compares every cycle of it.
 - The K and V player proof takes the players with the key flag depth of the
